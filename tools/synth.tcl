@@ -1,0 +1,121 @@
+# Synthesis at the slow corner, with the reports of make synth
+lassign $argv out_dir file_list top sdc libs keep_modules threads dont_use reset
+
+proc list_files {file_list} {
+  set files {}
+  set handle [open $file_list]
+  foreach line [split [read $handle] "\n"] {
+    regsub {//.*} $line {} line
+    set line [string trim $line]
+    if {$line eq ""} {
+      continue
+    }
+    if {[string index $line 0] eq "-" || [string index $line 0] eq "+"} {
+      error "$file_list: options are not taken here: $line"
+    }
+    lappend files $line
+  }
+  close $handle
+  return $files
+}
+
+# Libraries, the first sets the units
+set_thread_count $threads
+foreach lib $libs {
+  read_liberty $lib
+}
+set_dont_use -quiet $dont_use
+
+# Design, with the units kept for their areas
+read_rtl -top $top -define PST_SYNTHESIS {*}[list_files $file_list]
+set_keep_hierarchy {*}$keep_modules
+set_reset_inputs $reset
+
+# A memory over the limit is cut to one word, so the run still reports it and then fails
+set_memory_limit -mock 4096
+read_sdc $sdc
+synthesize
+
+report_results > $out_dir/results.rpt
+report_cell_usage > $out_dir/cells.rpt
+report_checks -path_count 10 -digits 1 > $out_dir/paths.rpt
+report_checks -path_count 10 -format end -digits 1 > $out_dir/endpoints.rpt
+report_memories > $out_dir/memories.rpt
+write_netlist $out_dir/$top.v
+
+proc read_lines {file} {
+  set handle [open $file]
+  set lines [split [string trimright [read $handle]] "\n"]
+  close $handle
+  return [lsearch -all -inline -not -regexp $lines {^#}]
+}
+
+# Summary
+set summary [open $out_dir/summary.txt w]
+puts $summary "timing with an ideal clock and wires estimated by fan-out"
+puts $summary [format "worst negative slack %.1f ps" [expr {min([worst_slack -max], 0.0)}]]
+puts $summary [format "total negative slack %.1f ps" [total_negative_slack -max]]
+
+# Cells and area per unit, over all its instances
+# A module that is built once serves every instance, so the report lists it once.
+set instances {}
+set netlist [open $out_dir/$top.v]
+while {[gets $netlist line] >= 0} {
+  if {[string match "  pst_*" $line] && [regexp {^\s+(pst_\S+)\s+\S} $line -> module]} {
+    dict incr instances $module
+  }
+}
+close $netlist
+
+set units {}
+foreach line [read_lines $out_dir/cells.rpt] {
+  if {[regexp {^=== design hierarchy ===} $line]} {
+    set module ""
+  } elseif {[regexp {^=== (\S+) ===} $line -> module]} {
+  } elseif {[regexp {^\s+(\d+)\s+([0-9.]+) cells$} $line -> cells area]} {
+    if {$module eq ""} {
+      set total [list $cells $area]
+      continue
+    }
+    set count [expr {$module eq $top ? 1 : ([dict exists $instances $module] ? [dict get $instances $module] : 0)}]
+    regsub {\$\d+$} $module {} unit
+    if {![dict exists $units $unit]} {
+      dict set units $unit {0 0 0.0}
+    }
+    lassign [dict get $units $unit] unit_count unit_cells unit_area
+    dict set units $unit [list [expr {$unit_count + $count}] [expr {$unit_cells + $count * $cells}] \
+      [expr {$unit_area + $count * $area}]]
+  }
+}
+puts $summary ""
+puts $summary [format "%-20s %9s %9s %12s" unit instances cells "area (um2)"]
+dict for {unit figures} $units {
+  puts $summary [format "%-20s %9d %9d %12.1f" $unit {*}$figures]
+}
+puts $summary [format "%-20s %9s %9d %12.1f" total "" {*}$total]
+
+puts $summary ""
+puts $summary "ten worst paths"
+foreach line [read_lines $out_dir/endpoints.rpt] {
+  if {[regexp {^Endpoint (\S+), slack (\S+), from (\S+)} $line -> end slack start]} {
+    puts $summary [format "%9s ps  %s -> %s" $slack $start $end]
+  }
+}
+
+# Addressed storage over 4,096 bits belongs behind the RAM wrapper
+set large {}
+foreach line [read_lines $out_dir/memories.rpt] {
+  if {[regexp {= (\d+) bits} $line -> bits] && $bits > 4096} {
+    lappend large $line
+  }
+}
+puts $summary ""
+puts $summary "inferred memories over 4,096 bits: [llength $large]"
+foreach line $large {
+  puts $summary "  $line"
+}
+close $summary
+
+if {[llength $large] > 0} {
+  error "inferred memories over 4,096 bits, see $out_dir/memories.rpt"
+}
