@@ -1,0 +1,238 @@
+# Pomfret-STE build, checks and synthesis
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+.DELETE_ON_ERROR:
+.SECONDARY:
+.SECONDEXPANSION:
+MAKEFLAGS += --no-builtin-rules
+export PYTHONDONTWRITEBYTECODE := 1
+
+BUILD ?= build
+SEED ?= 1
+TEST_TIMEOUT ?= 1200
+VL_JOBS ?= 2
+SIMS ?= verilator simulator
+COVERAGE_MIN ?= 90
+UNITS ?=
+MUTANT_JOBS ?= 2
+MUTANT_SIM ?= simulator
+MUTANT_COUNT ?= 30
+export TEST_TIMEOUT
+
+include tools/tools.mk
+
+# Design
+TOP := pst_top
+RTL_F := rtl/pst_top.f
+UNIT_MODULES := pst_csr pst_rdma pst_band pst_corr pst_wstat pst_norm pst_peak pst_wdma
+REDUCED := ARRAY_ROWS=2 ARRAY_COLS=3 KERNEL_SAMPLES=3 KERNEL_LINES=2 SEARCH_RAMS=6 REF_RAMS=4
+CONFIGS := full reduced
+params_full :=
+params_reduced := $(REDUCED)
+
+# ASAP7 slow corner and RAM macros
+FLOW_HOME ?= /opt/orfs/flow
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+MACROS := fakeram_256x128 fakeram_64x22
+SLOW_LIBS := $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+# The macro libraries declare nanoseconds, so they go last and the cells' picoseconds set the unit
+SYNTH_LIBS := $(SLOW_LIBS) $(foreach m,$(MACROS),$(LIB_DIR)/$(m).lib)
+MACRO_MODELS := $(foreach m,$(MACROS),$(PLATFORM_DIR)/verilog/$(m).v)
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_THREADS ?= 2
+
+# Sources and tests
+RTL_DEPS := $(wildcard rtl/*.sv rtl/*.f)
+TB_DEPS := $(RTL_DEPS) $(wildcard dv/checkers/* dv/tb/*)
+MODEL_DEPS := $(wildcard dv/model/*.py)
+KNOWN_ISSUES := dv/known_issues.txt
+UNIT_TESTS := $(patsubst dv/unit/%/,%,$(sort $(dir $(wildcard dv/unit/*/))))
+CASES := $(basename $(notdir $(wildcard dv/tests/cases/*.json)))
+TEST_IDS := $(addprefix unit/,$(UNIT_TESTS)) $(addprefix case/,$(CASES))
+test_results = $(foreach s,$(1),$(foreach t,$(TEST_IDS),$(BUILD)/tests/$(s)/$(t).result))
+CHECKERS := $(filter-out %_bind.sv,$(wildcard dv/checkers/*.sv)) $(wildcard dv/checkers/*_bind.sv)
+TB_FILES := $(shell sed -e 's|^\./||' dv/tb/tb.f 2>/dev/null)
+RUN_TEST := scripts/run-test
+
+VL_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+  --build-jobs $(VL_JOBS)
+VL_COVERAGE_FLAGS := $(VL_FLAGS) --coverage-line --coverage-user
+VL_RUN := +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+all: lint test elab
+
+help:
+	@echo "lint      Verilator and slang on the full and reduced builds"
+	@echo "test      unit tests and top-level cases in Verilator and the simulator (SIMS=...)"
+	@echo "elab      synthesis lint: latches, loops, undriven and multiply driven nets"
+	@echo "synth     full-size synthesis at the ASAP7 slow corner with the RAM macros"
+	@echo "formal    every formal/*/*.sby"
+	@echo "coverage  line and branch coverage of the test run in Verilator"
+	@echo "mutants   mutant runs of the units in UNITS=\"...\""
+
+# Lint
+
+lint: $(foreach c,$(CONFIGS),lint-verilator-$(c) lint-slang-$(c))
+
+lint-verilator-%:
+	verilator --lint-only -Wall --top-module $(TOP) lint/verilator.vlt -f $(RTL_F) \
+	  $(addprefix -G,$(params_$*))
+
+lint-slang-%:
+	slang -f lint/slang.f -f $(RTL_F) --top $(TOP) $(addprefix -G ,$(params_$*))
+
+# Synthesis lint
+
+elab: $(foreach c,$(CONFIGS),elab-$(c))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	@log=$(BUILD)/elab/$*.log; \
+	if ! $(call elab_run,$(RTL_F),$(TOP),$(params_$*),$(MACRO_MODELS)) > $$log 2>&1; then \
+	  cat $$log; echo "elab $*: failed"; exit 1; \
+	fi; \
+	findings=$$($(call elab_findings,$$log)); \
+	if [ -n "$$findings" ]; then echo "$$findings"; echo "elab $*: findings above"; exit 1; fi; \
+	echo "elab $*: clean"
+
+# Tests
+
+test: $(call test_results,$(SIMS))
+	@$(RUN_TEST) --summary $(KNOWN_ISSUES) $^
+
+unit_base = $(patsubst pst_%,%,$(1))
+unit_dut = $(if $(wildcard rtl/pst_$(call unit_base,$(1)).sv),pst_$(call unit_base,$(1)))
+unit_checkers = $(wildcard $(foreach k,checker bind,dv/checkers/pst_$(call unit_base,$(1))_$(k).sv))
+unit_missing = $(filter-out $(shell sed -e 's|^\./||' dv/unit/$(1)/tb.f 2>/dev/null), \
+  $(call unit_checkers,$(1)))
+unit_gen = $(if $(wildcard dv/unit/$(1)/gen.py),python3 dv/unit/$(1)/gen.py --out $(2) --seed $(SEED))
+case_gen = python3 dv/model/gen.py dv/tests/cases/$(1).json --out $(2)
+case_check = python3 dv/model/check.py dv/tests/cases/$(1).json --out $(2)
+
+# A model that does not build leaves a status, so each of its tests reports FAIL build
+vl_model = mkdir -p $(@D); \
+  if verilator $(1) -f $(2) --top-module $(3) -Mdir $(@D)/obj > $(@D)/build.log 2>&1; \
+  then echo ok > $@; else echo failed > $@; echo "model build failed: $(@D)/build.log"; fi
+
+$(BUILD)/filelists/top.f: FORCE
+	@mkdir -p $(@D)
+	@printf '%s\n' '-f $(RTL_F)' $(filter-out $(TB_FILES),$(CHECKERS)) '-f dv/tb/tb.f' > $@.tmp
+	@if cmp -s $@.tmp $@; then rm $@.tmp; else mv $@.tmp $@; fi
+
+$(BUILD)/verilator/unit/%/model.status: $(TB_DEPS) $$(wildcard dv/unit/$$*/*)
+	@$(call vl_model,$(VL_FLAGS),dv/unit/$*/tb.f,tb_$*)
+
+$(BUILD)/coverage/unit/%/model.status: $(TB_DEPS) $$(wildcard dv/unit/$$*/*)
+	@$(call vl_model,$(VL_COVERAGE_FLAGS),dv/unit/$*/tb.f,tb_$*)
+
+$(BUILD)/verilator/top/model.status: $(BUILD)/filelists/top.f $(TB_DEPS)
+	@$(call vl_model,$(VL_FLAGS),$<,tb_top)
+
+$(BUILD)/coverage/top/model.status: $(BUILD)/filelists/top.f $(TB_DEPS)
+	@$(call vl_model,$(VL_COVERAGE_FLAGS),$<,tb_top)
+
+$(BUILD)/tests/verilator/unit/%.result: $(BUILD)/verilator/unit/%/model.status
+	@$(RUN_TEST) $@ $* MODEL=$< 'MISSING=$(call unit_missing,$*)' \
+	  'GEN=$(call unit_gen,$*,$(basename $@))' \
+	  'SIM=$(<D)/obj/Vtb_$* +dir=$(basename $@) $(VL_RUN)'
+
+$(BUILD)/tests/coverage/unit/%.result: $(BUILD)/coverage/unit/%/model.status
+	@$(RUN_TEST) $@ $* MODEL=$< 'MISSING=$(call unit_missing,$*)' \
+	  'GEN=$(call unit_gen,$*,$(basename $@))' \
+	  'SIM=$(<D)/obj/Vtb_$* +dir=$(basename $@) $(VL_RUN) +verilator+coverage+file+$(basename $@)/coverage.dat'
+
+$(BUILD)/tests/simulator/unit/%.result: $(TB_DEPS) $$(wildcard dv/unit/$$*/*)
+	@$(RUN_TEST) $@ $* 'MISSING=$(call unit_missing,$*)' \
+	  'BUILD=$(call sim_build,dv/unit/$*/tb.f,tb_$*)' \
+	  'GEN=$(call unit_gen,$*,$(basename $@))' \
+	  'SIM=$(call sim_run,dv/unit/$*/tb.f,tb_$*,$(SEED),$(call unit_dut,$*),+dir=$(basename $@))'
+
+$(BUILD)/tests/verilator/case/%.result: dv/tests/cases/%.json $(BUILD)/verilator/top/model.status \
+  $(MODEL_DEPS)
+	@$(RUN_TEST) $@ $* MODEL=$(BUILD)/verilator/top/model.status \
+	  'GEN=$(call case_gen,$*,$(basename $@))' \
+	  'SIM=$(BUILD)/verilator/top/obj/Vtb_top +dir=$(basename $@) $(VL_RUN)' \
+	  'CHECK=$(call case_check,$*,$(basename $@))'
+
+$(BUILD)/tests/coverage/case/%.result: dv/tests/cases/%.json $(BUILD)/coverage/top/model.status \
+  $(MODEL_DEPS)
+	@$(RUN_TEST) $@ $* MODEL=$(BUILD)/coverage/top/model.status \
+	  'GEN=$(call case_gen,$*,$(basename $@))' \
+	  'SIM=$(BUILD)/coverage/top/obj/Vtb_top +dir=$(basename $@) $(VL_RUN) +verilator+coverage+file+$(basename $@)/coverage.dat' \
+	  'CHECK=$(call case_check,$*,$(basename $@))'
+
+$(BUILD)/tests/simulator/case/%.result: dv/tests/cases/%.json $(BUILD)/filelists/top.f $(TB_DEPS) \
+  $(MODEL_DEPS)
+	@$(RUN_TEST) $@ $* 'BUILD=$(call sim_build,$(BUILD)/filelists/top.f,tb_top)' \
+	  'GEN=$(call case_gen,$*,$(basename $@))' \
+	  'SIM=$(call sim_run,$(BUILD)/filelists/top.f,tb_top,$(SEED),$(TOP),+dir=$(basename $@))' \
+	  'CHECK=$(call case_check,$*,$(basename $@))'
+
+# Coverage
+
+coverage: $(call test_results,coverage)
+	@$(RUN_TEST) --summary $(KNOWN_ISSUES) $^ || true
+	@dat=$$(find $(BUILD)/tests/coverage -name coverage.dat); \
+	if [ -z "$$dat" ]; then echo "coverage: no coverage data"; exit 1; fi; \
+	verilator_coverage --write-info $(BUILD)/coverage/coverage.info $$dat; \
+	rm -rf $(BUILD)/coverage/annotated; \
+	verilator_coverage --annotate $(BUILD)/coverage/annotated --annotate-min 1 $$dat > /dev/null
+	@awk -v min=$(COVERAGE_MIN) -f scripts/coverage.awk $(BUILD)/coverage/coverage.info
+
+# Formal
+
+FORMAL_JOBS := $(wildcard formal/*/*.sby)
+FORMAL_RESULTS := $(patsubst formal/%.sby,$(BUILD)/formal/%.result,$(FORMAL_JOBS))
+
+formal: $(FORMAL_RESULTS)
+	@if [ -z "$^" ]; then echo "formal: no proof found"; exit 1; fi; \
+	passed=0; failed=0; \
+	for r in $^; do \
+	  if [ "$$(cat $$r)" = PASS ]; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); echo "FAIL $${r%.result}.log"; fi; \
+	done; \
+	echo "formal: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
+# A .sby file names its sources relative to its own folder. An undecided or failed task gives a
+# nonzero exit, and both count as a failure.
+$(BUILD)/formal/%.result: formal/%.sby $(RTL_DEPS) $(wildcard formal/*/*)
+	@mkdir -p $(@D)
+	@if (cd $(<D) && sby -f --prefix $(abspath $(basename $@)) $(<F)) > $(basename $@).log 2>&1; \
+	then echo PASS > $@; \
+	else echo FAIL > $@; fi; echo "$$(cat $@) formal/$*"
+
+# Synthesis
+
+synth: $(BUILD)/synth/$(TOP).v
+	@cat $(BUILD)/synth/summary.txt
+
+# The summary is printed also when the run fails on what it found
+$(BUILD)/synth/$(TOP).v: $(RTL_DEPS) syn/pst_top.sdc tools/synth.tcl
+	@mkdir -p $(@D)
+	@rm -f $(@D)/summary.txt
+	@echo "synthesis log: $(@D)/synth.log"
+	@if $(call synth_run,$(@D),$(RTL_F),$(TOP),syn/pst_top.sdc,$(SYNTH_LIBS),$(UNIT_MODULES),$(SYNTH_DONT_USE),rst_n) \
+	  > $(@D)/synth.log 2>&1; then :; \
+	else tail -n 20 $(@D)/synth.log; cat $(@D)/summary.txt 2>/dev/null || true; exit 1; fi
+
+# Mutants
+
+mutants:
+	python3 scripts/mutants.py run --units "$(UNITS)" --jobs $(MUTANT_JOBS) --sim $(MUTANT_SIM)
+
+mutants-draw:
+	python3 scripts/mutants.py draw --count $(MUTANT_COUNT)
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:
+
+.PHONY: all help lint elab test coverage formal synth mutants mutants-draw clean FORCE

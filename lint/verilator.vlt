@@ -1,0 +1,21 @@
+`verilator_config
+
+// Sizes shared with the package
+// The size parameters of the top and the units default to the package constants of the same
+// name, so the reduced builds can override them. Hiding the package name is the intent.
+lint_off -rule VARHIDDEN -file "*rtl/*.sv" -match "*: 'AXI_ID_W'"
+lint_off -rule VARHIDDEN -file "*rtl/*.sv" -match "*: 'ARRAY_ROWS'"
+lint_off -rule VARHIDDEN -file "*rtl/*.sv" -match "*: 'ARRAY_COLS'"
+lint_off -rule VARHIDDEN -file "*rtl/*.sv" -match "*: 'KERNEL_SAMPLES'"
+lint_off -rule VARHIDDEN -file "*rtl/*.sv" -match "*: 'KERNEL_LINES'"
+lint_off -rule VARHIDDEN -file "*rtl/*.sv" -match "*: 'SEARCH_RAMS'"
+lint_off -rule VARHIDDEN -file "*rtl/*.sv" -match "*: 'REF_RAMS'"
+
+// Package constants
+// The testbench and the proofs read the package too, so a constant that no RTL reads is not dead.
+lint_off -rule UNUSEDPARAM -file "*rtl/pst_pkg.sv"
+
+// Reset synchronizer
+// The last flop of the chain is clocked and also drives the asynchronous resets of the logic,
+// which is the point of a synchronizer.
+lint_off -rule SYNCASYNCNET -file "*rtl/pst_reset_sync.sv"

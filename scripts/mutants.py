@@ -1,0 +1,496 @@
+#!/usr/bin/env python3
+"""One-line RTL faults: draw them into dv/mutants/table.csv, run them, prune the dead rows."""
+
+import argparse
+import concurrent.futures
+import csv
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv/mutants/table.csv"
+WORK = ROOT / "build/mutants"
+FIELDS = ["id", "unit", "file", "line", "operator", "old", "new", "test", "waiver"]
+UNITS = ["csr", "rdma", "band", "corr", "wstat", "norm", "peak", "wdma"]
+COPIED = ["Makefile", "rtl", "dv", "scripts", "tools", "lint"]
+MAX_WAIVED = 2
+
+# Only these verdicts of scripts/run-test count as a kill
+KILL_VERDICTS = ("FAIL exit", "FAIL no-pass-line", "FAIL check")
+
+# A statement line is control logic when it branches or names handshake or sequencing state, and
+# datapath when it does neither and its right-hand side has an arithmetic or bitwise operator.
+# Reset branches are left out of both.
+RESET = re.compile(r"\brst_\w*n\b")
+RESET_BRANCH = re.compile(r"\bif\s*\(\s*!\s*rst_\w*n\s*\)")
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|unique|priority)\b|\?|"
+    r"(state|valid|ready|count|last|first|busy|idle|done|error|abort|start|full|empty|"
+    r"credit|pending|stall|enable|ptr|slot)",
+    re.IGNORECASE,
+)
+DATA_OPERATORS = re.compile(r"[-+*^&|~]|<<|>>")
+BLOCK_START = re.compile(r"^\s*(always_ff|always_comb|always_latch|always)\b")
+ASSIGN = re.compile(r"^\s*assign\b")
+INSTANCE = re.compile(r"^\s*(pst_\w+)\s*(?:#\s*\(|\w+\s*\()", re.MULTILINE)
+SIZED = re.compile(r"\b(\d+)'([sS]?)([dDhHbB])([0-9a-fA-F_]+)\b")
+PLAIN = re.compile(r"(?<![\w'.$])(\d+)(?![\w'.])")
+
+
+def design_files():
+    """The files of rtl/pst_top.f, keyed by module name."""
+    files = {}
+    for line in (ROOT / "rtl/pst_top.f").read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if line and not line.startswith(("-", "+")):
+            files[Path(line).stem] = line
+    return files
+
+
+def unit_files():
+    """Each unit's own RTL file and the files of the modules it instantiates."""
+    files = design_files()
+    shared = {"pst_pkg", "pst_top", "pst_ram_sp", "pst_reset_sync"}
+    owner = {}
+    for unit in UNITS:
+        stack = ["pst_" + unit]
+        while stack:
+            module = stack.pop()
+            if module in owner or module in shared or module not in files:
+                continue
+            owner[module] = unit
+            text = (ROOT / files[module]).read_text()
+            stack += [name for name in INSTANCE.findall(text) if name != module]
+    return {files[module]: unit for module, unit in owner.items()}
+
+
+def code_part(line):
+    return line.split("//")[0]
+
+
+def statement_lines(path):
+    """Line numbers inside always blocks and continuous assignments, less the reset branches."""
+    lines = (ROOT / path).read_text().splitlines()
+    inside = set()
+    depth = 0
+    in_block = False
+    in_comment = False
+    reset_depth = None
+    for number, raw in enumerate(lines, 1):
+        text = raw
+        if in_comment:
+            if "*/" not in text:
+                continue
+            text = text.split("*/", 1)[1]
+            in_comment = False
+        if "/*" in text and "*/" not in text:
+            in_comment = True
+            text = text.split("/*", 1)[0]
+        text = code_part(text)
+        if ASSIGN.match(text):
+            inside.add(number)
+            continue
+        if not in_block and BLOCK_START.match(text):
+            in_block = True
+            depth = 0
+            opened = False
+        if not in_block:
+            continue
+        if reset_depth is None and RESET_BRANCH.search(text):
+            reset_depth = depth
+        if reset_depth is None:
+            inside.add(number)
+        words = re.findall(r"\b(begin|end|case|casez|casex|endcase)\b", text)
+        for word in words:
+            depth += 1 if word in ("begin", "case", "casez", "casex") else -1
+            opened = True
+            if word == "end" and depth == reset_depth:
+                reset_depth = None
+        if reset_depth == depth and not words and text.rstrip().endswith(";"):
+            reset_depth = None
+        if reset_depth is None and not RESET_BRANCH.search(text):
+            inside.add(number)
+        if depth <= 0 and (opened or text.rstrip().endswith(";")):
+            in_block = False
+            reset_depth = None
+    return lines, inside
+
+
+def split_statement(text):
+    """Splits a statement into (head, assignment operator, right-hand side) at depth 0."""
+    depth = 0
+    index = 0
+    while index < len(text):
+        char = text[index]
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        elif depth == 0:
+            pair = text[index:index + 2]
+            if pair == "<=":
+                return text[:index], pair, text[index + 2:]
+            if char == "=" and pair != "==" and text[index - 1:index] not in ("=", "!", "<", ">"):
+                return text[:index], "=", text[index + 1:]
+        index += 1
+    return text, "", ""
+
+
+def mutable_spans(text):
+    """Spans of the line a fault may touch: the condition of an if and any right-hand side."""
+    spans = []
+    match = re.search(r"\bif\s*\(", text)
+    if match:
+        depth = 0
+        for index in range(match.end() - 1, len(text)):
+            if text[index] == "(":
+                depth += 1
+            elif text[index] == ")":
+                depth -= 1
+                if depth == 0:
+                    spans.append((match.end(), index))
+                    break
+        rest_start = spans[-1][1] + 1 if spans else len(text)
+    else:
+        rest_start = 0
+    head, operator, rhs = split_statement(text[rest_start:])
+    if operator:
+        start = rest_start + len(head) + len(operator)
+        spans.append((start, start + len(rhs)))
+    return spans
+
+
+def replace_first(text, spans, pattern, replacement):
+    for start, end in spans:
+        for match in re.finditer(pattern, text[start:end]):
+            new = replacement(match) if callable(replacement) else replacement
+            if new is None:
+                continue
+            begin = start + match.start()
+            return text[:begin] + new + text[start + match.end():]
+    return None
+
+
+def outside_brackets(text, position):
+    return text[:position].count("[") == text[:position].count("]")
+
+
+def mutate_constant(text, spans):
+    for start, end in spans:
+        for match in list(SIZED.finditer(text[start:end])) + list(PLAIN.finditer(text[start:end])):
+            begin = start + match.start()
+            if not outside_brackets(text, begin):
+                continue
+            if match.re is SIZED:
+                width, signed, base, digits = match.groups()
+                radix = {"d": 10, "h": 16, "b": 2}[base.lower()]
+                value = int(digits.replace("_", ""), radix)
+                value = value - 1 if value > 0 else value + 1
+                formatted = {10: str(value), 16: format(value, "x"), 2: format(value, "b")}[radix]
+                new = f"{width}'{signed}{base}{formatted}"
+            else:
+                value = int(match.group(1))
+                new = str(value - 1 if value > 0 else value + 1)
+            return text[:begin] + new + text[start + match.end():]
+    return None
+
+
+def invert_if(text, spans):
+    match = re.search(r"\bif\s*\(", text)
+    if not match or not spans or spans[0][0] != match.end():
+        return None
+    start, end = spans[0]
+    return text[:start] + "!(" + text[start:end] + ")" + text[end:]
+
+
+def stuck_bit(text, spans):
+    head, operator, rhs = split_statement(text)
+    if not operator or not rhs.rstrip().endswith(";"):
+        return None
+    # An enumerated state or a named constant takes no integer value
+    if "state" in head or re.fullmatch(r"\s*[A-Z][A-Z0-9_]*\s*;\s*", rhs):
+        return None
+    value = rhs.rstrip()[:-1].strip()
+    return f"{head}{operator} ({value}) | 1'b1;"
+
+
+BINARY = r"(?<=[\w)\]}'])\s*"
+OPERATORS = {
+    "eq-ne": lambda t, s: replace_first(t, s, r"==|!=", lambda m: "!=" if m.group() == "==" else "=="),
+    "lt-le": lambda t, s: replace_first(
+        t, s, r"(?<![<>=!])(<=|>=|<|>)(?![<>=])",
+        lambda m: {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}[m.group()]),
+    "invert-if": invert_if,
+    "constant": mutate_constant,
+    "and-or": lambda t, s: replace_first(
+        t, s, BINARY + r"(&&|\|\||&|\|)(?![&|=])",
+        lambda m: m.group().replace(m.group(1), {"&&": "||", "||": "&&", "&": "|", "|": "&"}[m.group(1)])),
+    "drop-term": lambda t, s: replace_first(
+        t, s, r"\s*(\+|-|&&|\|\||&|\||\^)\s*[\w.]+(\[[^\]]*\])*(?=\s*[;)])", ""),
+    "plus-minus": lambda t, s: replace_first(
+        t, s, BINARY + r"([+-])(?![+-:])",
+        lambda m: m.group().replace(m.group(1), "-" if m.group(1) == "+" else "+")),
+    "shift": lambda t, s: replace_first(t, s, r"<<|>>", lambda m: ">>" if m.group() == "<<" else "<<"),
+    "stuck-bit": stuck_bit,
+}
+
+
+def faults(text):
+    """Every operator that changes the line, with the new text."""
+    spans = mutable_spans(text)
+    found = {}
+    if not spans:
+        return found
+    for name, operator in OPERATORS.items():
+        new = operator(text, spans)
+        if new is not None and new != text:
+            found[name] = new
+    return found
+
+
+def candidate_pools(taken):
+    """Control and datapath lines of every unit, less those already in the table."""
+    control, datapath = [], []
+    for path, unit in sorted(unit_files().items()):
+        lines, inside = statement_lines(path)
+        for number in sorted(inside):
+            text = lines[number - 1]
+            code = code_part(text).strip()
+            if (path, number) in taken or not code or code in ("begin", "end", "else", "endcase"):
+                continue
+            if RESET.search(code):
+                continue
+            if not faults(code_part(text)):
+                continue
+            entry = f"{path}:{number}"
+            if CONTROL_WORDS.search(code):
+                control.append(entry)
+            elif DATA_OPERATORS.search(re.sub(r"\[[^\]]*\]", "", split_statement(code)[2])):
+                datapath.append(entry)
+    return control, datapath
+
+
+def shuf(items, count):
+    if not items or count <= 0:
+        return []
+    result = subprocess.run(["shuf", "-n", str(count)], input="\n".join(items) + "\n",
+                            capture_output=True, text=True, check=True)
+    return result.stdout.split()
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open(newline="") as handle:
+        return list(csv.DictReader(handle))
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def default_test(path):
+    """The unit tests whose file list holds the file, or else every top-level case."""
+    tests = []
+    for file_list in sorted((ROOT / "dv/unit").glob("*/tb.f")):
+        listed = [line.strip().removeprefix("./") for line in file_list.read_text().splitlines()]
+        if path in listed:
+            tests.append(f"unit/{file_list.parent.name}")
+    return " ".join(tests) or "case/*"
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], int(row["line"])) for row in rows}
+    control, datapath = candidate_pools(taken)
+    control_count = args.count // 2
+    if len(control) < control_count or len(datapath) < args.count - control_count:
+        sys.exit(f"too few candidate lines: {len(control)} control, {len(datapath)} datapath")
+    picked = shuf(control, control_count) + shuf(datapath, args.count - control_count)
+    owners = unit_files()
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    for entry in picked:
+        path, number = entry.rsplit(":", 1)
+        old = (ROOT / path).read_text().splitlines()[int(number) - 1]
+        options = faults(code_part(old))
+        operator = shuf(sorted(options), 1)[0]
+        rows.append({
+            "id": f"m{next_id:02d}", "unit": owners[path], "file": path, "line": number,
+            "operator": operator, "old": old.strip(), "new": options[operator].strip(),
+            "test": default_test(path), "waiver": "",
+        })
+        next_id += 1
+    write_table(rows)
+    print(f"drew {len(picked)} lines into {TABLE.relative_to(ROOT)}, {len(rows)} rows in all")
+
+
+def copy_tree(target):
+    if target.exists():
+        shutil.rmtree(target)
+    target.mkdir(parents=True)
+    for name in COPIED:
+        source = ROOT / name
+        if source.is_dir():
+            shutil.copytree(source, target / name, ignore=shutil.ignore_patterns("__pycache__"))
+        elif source.exists():
+            shutil.copy2(source, target / name)
+
+
+def locate(row):
+    """The line number of the row's old text now, near its recorded line, or None if it is gone."""
+    lines = (ROOT / row["file"]).read_text().splitlines()
+    recorded = int(row["line"])
+    matches = [n for n, text in enumerate(lines, 1) if text.strip() == row["old"]]
+    if not matches:
+        return None
+    return min(matches, key=lambda n: abs(n - recorded))
+
+
+def expand_tests(row):
+    cases = sorted(p.stem for p in (ROOT / "dv/tests/cases").glob("*.json"))
+    tests = []
+    for test in row["test"].split():
+        tests += [f"case/{c}" for c in cases] if test == "case/*" else [test]
+    return tests
+
+
+def run_tests(tree, tests, sim, timeout):
+    """Runs the tests in a tree and returns each verdict."""
+    results = [f"build/tests/{sim}/{test}.result" for test in tests]
+    command = ["make", "-C", str(tree), "--no-print-directory", f"SIMS={sim}",
+               f"TEST_TIMEOUT={timeout}", "BUILD=build"] + results
+    subprocess.run(command, capture_output=True, text=True)
+    verdicts = {}
+    for test, result in zip(tests, results):
+        path = tree / result
+        verdicts[test] = path.read_text().strip() if path.exists() else "FAIL no verdict"
+    return verdicts
+
+
+def run_mutant(row, tests, sim, timeout):
+    line = locate(row)
+    if line is None:
+        return "gone", "", row["line"]
+    tree = WORK / row["id"]
+    copy_tree(tree)
+    path = tree / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    indent = lines[line - 1][:len(lines[line - 1]) - len(lines[line - 1].lstrip())]
+    lines[line - 1] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    verdicts = run_tests(tree, tests, sim, timeout)
+    killers = [test for test, verdict in verdicts.items() if verdict.startswith(KILL_VERDICTS)]
+    if killers:
+        return "killed", " ".join(killers), line
+    for status, prefix in (("nobuild", "FAIL build"), ("timeout", "FAIL timeout")):
+        if any(verdict.startswith(prefix) for verdict in verdicts.values()):
+            return status, "", line
+    if all(verdict == "PASS" for verdict in verdicts.values()):
+        return ("waived" if row["waiver"] else "survived"), "", line
+    return "error", "; ".join(f"{t}: {v}" for t, v in verdicts.items()), line
+
+
+def run(args):
+    rows = read_table()
+    units = [unit.removeprefix("pst_") for unit in args.units.split()]
+    if not units:
+        sys.exit("no unit given (UNITS=\"...\")")
+    if not rows:
+        sys.exit(f"{TABLE.relative_to(ROOT)} has no mutants")
+    missing = [unit for unit in units if not any(row["unit"] == unit for row in rows)]
+    if missing:
+        sys.exit(f"no mutant in the table for: {' '.join(missing)}")
+    selected = [row for row in rows if row["unit"] in units]
+    failed = False
+    waivers = sum(1 for row in rows if row["waiver"])
+    if waivers > MAX_WAIVED:
+        print(f"{waivers} mutants are waived, at most {MAX_WAIVED} may be")
+        failed = True
+
+    # Baseline and time limits
+    tests = sorted({test for row in selected for test in expand_tests(row)})
+    copy_tree(WORK / "base")
+    limits, broken = {}, set()
+    for test in tests:
+        start = time.monotonic()
+        verdict = run_tests(WORK / "base", [test], args.sim, args.timeout)[test]
+        limits[test] = max(120, int(4 * (time.monotonic() - start)))
+        if verdict != "PASS":
+            print(f"baseline {args.sim}/{test}: {verdict}")
+            broken.add(test)
+    if broken:
+        print("mutants: the baseline fails, no mutant was run")
+        return 1
+
+    def one(row):
+        row_tests = expand_tests(row)
+        if not row_tests:
+            return row, "error", "no test", row["line"]
+        timeout = max(limits[test] for test in row_tests)
+        return (row, *run_mutant(row, row_tests, args.sim, timeout))
+
+    outcomes = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, status, detail, line in pool.map(one, selected):
+            outcomes.append((row, status, detail))
+            where = f"{row['file']}:{line}"
+            note = f" by {detail}" if status == "killed" else (f" ({detail})" if detail else "")
+            print(f"{row['id']} {row['unit']:5} {where:28} {row['operator']:10} {status}{note}")
+
+    counts = {}
+    for _, status, _ in outcomes:
+        counts[status] = counts.get(status, 0) + 1
+    with (WORK / "results.csv").open("w", newline="") as handle:
+        writer = csv.writer(handle, lineterminator="\n")
+        writer.writerow(["id", "status", "detail"])
+        writer.writerows((row["id"], status, detail) for row, status, detail in outcomes)
+    if counts.get("nobuild") or counts.get("gone"):
+        print("rows that do not build or whose line is gone leave the table: "
+              "python3 scripts/mutants.py prune")
+    summary = ", ".join(f"{counts.get(s, 0)} {s}" for s in
+                        ("killed", "survived", "waived", "timeout", "nobuild", "gone", "error"))
+    print(f"mutants: {summary}")
+    failed |= any(status not in ("killed", "waived") for _, status, _ in outcomes)
+    return 1 if failed else 0
+
+
+def prune(args):
+    results = WORK / "results.csv"
+    if not results.exists():
+        sys.exit("no results to prune by; run make mutants first")
+    with results.open(newline="") as handle:
+        dead = {row["id"] for row in csv.DictReader(handle) if row["status"] in ("nobuild", "gone")}
+    rows = read_table()
+    kept = [row for row in rows if row["id"] not in dead]
+    write_table(kept)
+    print(f"removed {len(rows) - len(kept)} rows: {' '.join(sorted(dead)) or 'none'}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw", help="draw new lines and add their rows")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.set_defaults(action=draw)
+    run_parser = commands.add_parser("run", help="run the mutants of some units")
+    run_parser.add_argument("--units", default="")
+    run_parser.add_argument("--jobs", type=int, default=2)
+    run_parser.add_argument("--sim", default="simulator")
+    run_parser.add_argument("--timeout", type=int, default=1200)
+    run_parser.set_defaults(action=run)
+    prune_parser = commands.add_parser("prune", help="drop rows that did not build or are gone")
+    prune_parser.set_defaults(action=prune)
+    args = parser.parse_args()
+    sys.exit(args.action(args))
+
+
+if __name__ == "__main__":
+    main()
