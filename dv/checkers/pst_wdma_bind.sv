@@ -1,0 +1,36 @@
+// Checker binding for pst_wdma
+bind pst_wdma pst_wdma_checker #(
+    .AXI_ID_W         (AXI_ID_W),
+    .WRITE_OUTSTANDING(WRITE_OUTSTANDING)
+) u_pst_wdma_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .csr_unit_job    (csr_unit_job),
+    .csr_unit_start  (csr_unit_start),
+    .csr_unit_abort  (csr_unit_abort),
+    .wdma_csr_error  (wdma_csr_error),
+    .wdma_csr_done   (wdma_csr_done),
+    .wdma_csr_idle   (wdma_csr_idle),
+    .wdma_csr_records(wdma_csr_records),
+    .wdma_peak_ready (wdma_peak_ready),
+    .axi_awvalid     (axi_awvalid),
+    .axi_awready     (axi_awready),
+    .axi_awid        (axi_awid),
+    .axi_awaddr      (axi_awaddr),
+    .axi_awlen       (axi_awlen),
+    .axi_awsize      (axi_awsize),
+    .axi_awburst     (axi_awburst),
+    .axi_awcache     (axi_awcache),
+    .axi_awprot      (axi_awprot),
+    .axi_wvalid      (axi_wvalid),
+    .axi_wready      (axi_wready),
+    .axi_wdata       (axi_wdata),
+    .axi_wstrb       (axi_wstrb),
+    .axi_wlast       (axi_wlast),
+    .axi_bvalid      (axi_bvalid),
+    .axi_bready      (axi_bready),
+    .axi_bid         (axi_bid),
+    .axi_bresp       (axi_bresp),
+    .head_pop        (head_pop),
+    .head_record     (head_record)
+);

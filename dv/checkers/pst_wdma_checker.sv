@@ -1,0 +1,201 @@
+// Assertions for pst_wdma: AXI write rules, burst contents, output range, merge order and abort
+// Reset is sampled by the clocked assertions as well as used by the model flops
+/* verilator lint_off SYNCASYNCNET */
+module pst_wdma_checker #(
+    parameter int unsigned AXI_ID_W = 4,
+    parameter int unsigned WRITE_OUTSTANDING = 4
+) (
+    input logic                                              clk,
+    input logic                                              rst_n,
+    // Only the geometry and output base of the job are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pst_pkg::pst_job_t                                 csr_unit_job,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                              csr_unit_start,
+    input logic                                              csr_unit_abort,
+    input logic                                              wdma_csr_error,
+    input logic                                              wdma_csr_done,
+    input logic                                              wdma_csr_idle,
+    input logic                 [pst_pkg::POINT_COUNT_W-1:0] wdma_csr_records,
+    input logic                 [                       1:0] wdma_peak_ready,
+    input logic                                              axi_awvalid,
+    input logic                                              axi_awready,
+    input logic                 [              AXI_ID_W-1:0] axi_awid,
+    input logic                 [   pst_pkg::AXI_ADDR_W-1:0] axi_awaddr,
+    input logic                 [                       7:0] axi_awlen,
+    input logic                 [                       2:0] axi_awsize,
+    input logic                 [                       1:0] axi_awburst,
+    input logic                 [                       3:0] axi_awcache,
+    input logic                 [                       2:0] axi_awprot,
+    input logic                                              axi_wvalid,
+    input logic                                              axi_wready,
+    input logic                 [   pst_pkg::AXI_DATA_W-1:0] axi_wdata,
+    input logic                 [   pst_pkg::AXI_STRB_W-1:0] axi_wstrb,
+    input logic                                              axi_wlast,
+    input logic                                              axi_bvalid,
+    input logic                                              axi_bready,
+    input logic                 [              AXI_ID_W-1:0] axi_bid,
+    input logic                 [                       1:0] axi_bresp,
+    input logic                 [                       1:0] head_pop,
+    input pst_pkg::pst_record_t                              head_record     [2]
+);
+
+  import pst_pkg::*;
+
+  localparam int unsigned QUEUE_SLOTS = 16;
+
+  logic w_fire;
+  logic b_fire;
+  logic aw_new;
+  logic aw_pending_q;
+  logic stopped_q;
+  int unsigned aw_presented_q;
+  int unsigned w_started_q;
+  int unsigned w_beat_q;
+  int unsigned outstanding_q;
+  int unsigned len_q[QUEUE_SLOTS];
+  int unsigned w_len;
+  int unsigned expected_index_q;
+  int unsigned responses_q;
+  int unsigned job_points;
+  longint unsigned range_end;
+  int unsigned popped_index;
+  logic popped_last;
+
+  assign w_fire = axi_wvalid && axi_wready;
+  assign b_fire = axi_bvalid && axi_bready;
+  assign aw_new = axi_awvalid && !aw_pending_q;
+  assign w_len = len_q[w_started_q%QUEUE_SLOTS];
+  assign job_points = ((32'(csr_unit_job.lines) + 1) >> 1) * (32'(csr_unit_job.samples) >> 4);
+  assign range_end = 64'(csr_unit_job.out_base) + 16 * ((64'(job_points) + 1) >> 1);
+  assign popped_index = 32'(head_pop[1] ? head_record[1].index : head_record[0].index);
+  assign popped_last = head_pop[1] ? head_record[1].last : head_record[0].last;
+
+  // Bursts in the order their addresses appeared
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_pending_q     <= 1'b0;
+      stopped_q        <= 1'b0;
+      aw_presented_q   <= 0;
+      w_started_q      <= 0;
+      w_beat_q         <= 0;
+      outstanding_q    <= 0;
+      expected_index_q <= 0;
+      responses_q      <= 0;
+    end else begin
+      aw_pending_q <= axi_awvalid && !axi_awready;
+      if (csr_unit_start) begin
+        stopped_q <= 1'b0;
+      end else if (wdma_csr_error || csr_unit_abort) begin
+        stopped_q <= 1'b1;
+      end
+      if (aw_new) begin
+        len_q[aw_presented_q%QUEUE_SLOTS] <= 32'(axi_awlen);
+      end
+      aw_presented_q <= aw_presented_q + 32'(aw_new);
+      if (w_fire) begin
+        w_beat_q <= axi_wlast ? 0 : w_beat_q + 1;
+        w_started_q <= w_started_q + 32'(axi_wlast);
+      end
+      outstanding_q <= outstanding_q + 32'(aw_new) - 32'(b_fire);
+      if (csr_unit_start) begin
+        expected_index_q <= 0;
+        responses_q      <= 0;
+      end else begin
+        expected_index_q <= expected_index_q + 32'(head_pop != '0);
+        responses_q      <= responses_q + 32'(b_fire);
+      end
+    end
+  end
+
+  // Reset
+  assert property (@(posedge clk) !rst_n |-> !axi_awvalid && !axi_wvalid && !axi_bready
+      && wdma_peak_ready == '0)
+  else $error("pst_wdma: valid or ready high in reset");
+
+  // Address channel
+  assert property (@(posedge clk) disable iff (!rst_n) axi_awvalid && !axi_awready |=> axi_awvalid
+      && $stable(
+      axi_awid
+  ) && $stable(
+      axi_awaddr
+  ) && $stable(
+      axi_awlen
+  ))
+  else $error("pst_wdma: AW dropped or changed before AWREADY");
+
+  assert property (@(posedge clk) disable iff (!rst_n) axi_awvalid |-> axi_awid == '0
+      && axi_awsize == 3'd4 && axi_awburst == 2'b01 && axi_awcache == 4'b0011
+      && axi_awprot == 3'b000 && axi_awlen <= 8'd15 && axi_awaddr[7:0] == 8'd0)
+  else $error("pst_wdma: bad AW attributes");
+
+  assert property (@(posedge clk) disable iff (!rst_n) aw_new |-> axi_awaddr >= csr_unit_job.out_base
+      && 64'(axi_awaddr) + 16 * (64'(axi_awlen) + 1) <= range_end)
+  else $error("pst_wdma: write at %h outside the output range", axi_awaddr);
+
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding_q <= WRITE_OUTSTANDING)
+  else $error("pst_wdma: more than %0d writes outstanding", WRITE_OUTSTANDING);
+
+  // Data channel
+  assert property (@(posedge clk) disable iff (!rst_n) axi_wvalid && !axi_wready |=> axi_wvalid
+      && $stable(
+      axi_wdata
+  ) && $stable(
+      axi_wstrb
+  ) && $stable(
+      axi_wlast
+  ))
+  else $error("pst_wdma: W dropped or changed before WREADY");
+
+  assert property (@(posedge clk) disable iff (!rst_n) axi_wvalid && w_beat_q == 0
+      |-> w_started_q < aw_presented_q + 32'(aw_new))
+  else $error("pst_wdma: W burst %0d offered before its address", w_started_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) axi_wvalid |-> axi_wlast == (w_beat_q == w_len))
+  else $error("pst_wdma: WLAST at beat %0d of a %0d-beat burst", w_beat_q, w_len + 1);
+
+  // The whole burst is buffered, so its beats follow without a gap
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire && !axi_wlast |=> axi_wvalid)
+  else $error("pst_wdma: gap inside a write burst");
+
+  assert property (@(posedge clk) disable iff (!rst_n) axi_wvalid && axi_wstrb != '1
+      |-> axi_wstrb == 16'h00FF && axi_wlast && job_points[0])
+  else $error("pst_wdma: strobe %h outside the odd last beat", axi_wstrb);
+
+  // Response channel, from the subordinate
+  assert property (@(posedge clk) disable iff (!rst_n) axi_bvalid && !axi_bready |=> axi_bvalid
+      && $stable(
+      axi_bid
+  ) && $stable(
+      axi_bresp
+  ))
+  else $error("pst_wdma: B dropped or changed before BREADY");
+
+  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> outstanding_q != 0)
+  else $error("pst_wdma: write response with no write outstanding");
+
+  // Merge order
+  assert property (@(posedge clk) disable iff (!rst_n) head_pop != '0
+      |-> popped_index == expected_index_q && popped_last == (popped_index == job_points - 1))
+  else $error("pst_wdma: record %0d merged where %0d was due", popped_index, expected_index_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) head_pop != 2'b11)
+  else $error("pst_wdma: both record queues popped at once");
+
+  // Completion
+  assert property (@(posedge clk) disable iff (!rst_n) wdma_csr_done
+      |-> 32'(wdma_csr_records) == job_points && responses_q == (job_points + 31) / 32)
+  else $error("pst_wdma: done after %0d records and %0d responses", wdma_csr_records, responses_q);
+
+  // After an error or abort
+  assert property (@(posedge clk) disable iff (!rst_n) (stopped_q || wdma_csr_error) |-> !aw_new)
+  else $error("pst_wdma: new write burst after an error");
+
+  assert property (@(posedge clk) disable iff (!rst_n) stopped_q |-> !wdma_csr_done)
+  else $error("pst_wdma: done after an error");
+
+  assert property (@(posedge clk) disable iff (!rst_n) wdma_csr_idle |-> outstanding_q == 0
+      && !axi_awvalid && !axi_wvalid)
+  else $error("pst_wdma: idle with a write outstanding");
+
+endmodule
