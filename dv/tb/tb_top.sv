@@ -1,0 +1,675 @@
+// Directed top-level testbench of pst_top
+module tb_top;
+  import pst_tb_pkg::*;
+
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int POLL_CYCLES = 256;
+  localparam int RESET_CYCLES = 5;
+  localparam int DRAIN_CYCLES = 200;
+  localparam int QUIET_CYCLES = 2000;
+
+  logic clk = 0;
+  logic rst_n = 1;
+  logic irq;
+
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [7:0] apb_paddr;
+  logic [31:0] apb_pwdata;
+  logic [3:0] apb_pstrb;
+  logic [2:0] apb_pprot;
+  logic [31:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+
+  logic axi_arvalid;
+  logic axi_arready;
+  logic [AXI_ID_W-1:0] axi_arid;
+  logic [39:0] axi_araddr;
+  logic [7:0] axi_arlen;
+  logic [2:0] axi_arsize;
+  logic [1:0] axi_arburst;
+  logic [3:0] axi_arcache;
+  logic [2:0] axi_arprot;
+  logic axi_rvalid;
+  logic axi_rready;
+  logic [AXI_ID_W-1:0] axi_rid;
+  logic [127:0] axi_rdata;
+  logic [1:0] axi_rresp;
+  logic axi_rlast;
+  logic axi_awvalid;
+  logic axi_awready;
+  logic [AXI_ID_W-1:0] axi_awid;
+  logic [39:0] axi_awaddr;
+  logic [7:0] axi_awlen;
+  logic [2:0] axi_awsize;
+  logic [1:0] axi_awburst;
+  logic [3:0] axi_awcache;
+  logic [2:0] axi_awprot;
+  logic axi_wvalid;
+  logic axi_wready;
+  logic [127:0] axi_wdata;
+  logic [15:0] axi_wstrb;
+  logic axi_wlast;
+  logic axi_bvalid;
+  logic axi_bready;
+  logic [AXI_ID_W-1:0] axi_bid;
+  logic [1:0] axi_bresp;
+
+  pst_tb_config config_h;
+  pst_tb_memory memory;
+  pst_tb_scoreboard scoreboard;
+  string dir;
+  string case_name;
+  longint unsigned timeout_cycles;
+  longint unsigned idle_limit;
+  logic [2:0] irq_enable;
+
+  // Era state shared by pusher and collector
+  int accepted;
+  int popped;
+  bit pushing_done;
+  string pusher_state = "idle";
+  bit reset_done;
+  bit era_started;
+
+  // Assertions stay off until one rising edge in reset has cleared the random start state. The
+  // internal reset can start low without an edge, and its flops then clear only on that edge.
+  initial begin
+    $assertoff;
+    #1 rst_n = 0;
+    #1 forever #1 clk = ~clk;
+  end
+
+  initial begin
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+
+  pst_top u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .irq        (irq),
+      .apb_psel   (apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite (apb_pwrite),
+      .apb_paddr  (apb_paddr),
+      .apb_pwdata (apb_pwdata),
+      .apb_pstrb  (apb_pstrb),
+      .apb_pprot  (apb_pprot),
+      .apb_prdata (apb_prdata),
+      .apb_pready (apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .axi_arvalid(axi_arvalid),
+      .axi_arready(axi_arready),
+      .axi_arid   (axi_arid),
+      .axi_araddr (axi_araddr),
+      .axi_arlen  (axi_arlen),
+      .axi_arsize (axi_arsize),
+      .axi_arburst(axi_arburst),
+      .axi_arcache(axi_arcache),
+      .axi_arprot (axi_arprot),
+      .axi_rvalid (axi_rvalid),
+      .axi_rready (axi_rready),
+      .axi_rid    (axi_rid),
+      .axi_rdata  (axi_rdata),
+      .axi_rresp  (axi_rresp),
+      .axi_rlast  (axi_rlast),
+      .axi_awvalid(axi_awvalid),
+      .axi_awready(axi_awready),
+      .axi_awid   (axi_awid),
+      .axi_awaddr (axi_awaddr),
+      .axi_awlen  (axi_awlen),
+      .axi_awsize (axi_awsize),
+      .axi_awburst(axi_awburst),
+      .axi_awcache(axi_awcache),
+      .axi_awprot (axi_awprot),
+      .axi_wvalid (axi_wvalid),
+      .axi_wready (axi_wready),
+      .axi_wdata  (axi_wdata),
+      .axi_wstrb  (axi_wstrb),
+      .axi_wlast  (axi_wlast),
+      .axi_bvalid (axi_bvalid),
+      .axi_bready (axi_bready),
+      .axi_bid    (axi_bid),
+      .axi_bresp  (axi_bresp)
+  );
+
+  pst_tb_apb_driver u_apb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .apb_psel   (apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite (apb_pwrite),
+      .apb_paddr  (apb_paddr),
+      .apb_pwdata (apb_pwdata),
+      .apb_pstrb  (apb_pstrb),
+      .apb_pprot  (apb_pprot),
+      .apb_prdata (apb_prdata),
+      .apb_pready (apb_pready),
+      .apb_pslverr(apb_pslverr)
+  );
+
+  pst_tb_axi_memory #(
+      .AXI_ID_W(AXI_ID_W)
+  ) u_memory (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .axi_arvalid(axi_arvalid),
+      .axi_arready(axi_arready),
+      .axi_arid   (axi_arid),
+      .axi_araddr (axi_araddr),
+      .axi_arlen  (axi_arlen),
+      .axi_arsize (axi_arsize),
+      .axi_arburst(axi_arburst),
+      .axi_rvalid (axi_rvalid),
+      .axi_rready (axi_rready),
+      .axi_rid    (axi_rid),
+      .axi_rdata  (axi_rdata),
+      .axi_rresp  (axi_rresp),
+      .axi_rlast  (axi_rlast),
+      .axi_awvalid(axi_awvalid),
+      .axi_awready(axi_awready),
+      .axi_awid   (axi_awid),
+      .axi_awaddr (axi_awaddr),
+      .axi_awlen  (axi_awlen),
+      .axi_awsize (axi_awsize),
+      .axi_awburst(axi_awburst),
+      .axi_wvalid (axi_wvalid),
+      .axi_wready (axi_wready),
+      .axi_wdata  (axi_wdata),
+      .axi_wstrb  (axi_wstrb),
+      .axi_wlast  (axi_wlast),
+      .axi_bvalid (axi_bvalid),
+      .axi_bready (axi_bready),
+      .axi_bid    (axi_bid),
+      .axi_bresp  (axi_bresp)
+  );
+
+  tb_cover #(
+      .AXI_ID_W(AXI_ID_W)
+  ) u_cover (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .irq        (irq),
+      .apb_psel   (apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite (apb_pwrite),
+      .apb_paddr  (apb_paddr),
+      .apb_prdata (apb_prdata),
+      .apb_pready (apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .axi_arvalid(axi_arvalid),
+      .axi_arready(axi_arready),
+      .axi_rvalid (axi_rvalid),
+      .axi_rready (axi_rready),
+      .axi_rid    (axi_rid),
+      .axi_rresp  (axi_rresp),
+      .axi_rlast  (axi_rlast),
+      .axi_awvalid(axi_awvalid),
+      .axi_awready(axi_awready),
+      .axi_wvalid (axi_wvalid),
+      .axi_wready (axi_wready),
+      .axi_wstrb  (axi_wstrb),
+      .axi_wlast  (axi_wlast),
+      .axi_bvalid (axi_bvalid),
+      .axi_bready (axi_bready),
+      .axi_bresp  (axi_bresp)
+  );
+
+  // Cycle count and watchdog
+  always @(posedge clk) begin
+    tb_cycle <= tb_cycle + 1;
+    if (timeout_cycles != 0 && tb_cycle >= timeout_cycles)
+      tb_fail($sformatf("watchdog: %0d cycles elapsed. %s", tb_cycle, pending()));
+    if (scoreboard != null && scoreboard.jobs_open() && tb_cycle > scoreboard.last_progress_cycle + idle_limit)
+      tb_fail($sformatf("watchdog: no AXI progress for %0d cycles. %s", idle_limit, pending()));
+  end
+
+  function automatic string pending();
+    return $sformatf(
+        "%s. %s. %s. Pusher: %s, %0d pushes accepted, %0d completions popped",
+        scoreboard.pending(),
+        u_memory.pending(),
+        u_apb.pending(),
+        pusher_state,
+        accepted,
+        popped
+    );
+  endfunction
+
+  function automatic string base_name(string path);
+    int last = path.len() - 1;
+    while (last > 0 && path[last] == "/") last--;
+    for (int i = last; i >= 0; i--) if (path[i] == "/") return path.substr(i + 1, last);
+    return path.substr(0, last);
+  endfunction
+
+  // Both PRDATA and irq are registered from the setup cycle, so they must agree
+  task automatic read_irq_status(output logic [31:0] status);
+    int unsigned caller_epoch = u_apb.epoch;
+    logic expected;
+
+    u_apb.read(REG_IRQ_STATUS, status);
+    if (u_apb.epoch != caller_epoch) return;
+    if (status[31:3] != 0)
+      tb_fail($sformatf("IRQ_STATUS read %08h, bits 31:3 must be zero", status));
+    expected = |(status[2:0] & irq_enable);
+    if (config_h.irq_check && irq !== expected)
+      tb_fail($sformatf(
+              "irq: expected %b from IRQ_STATUS %03b and IRQ_ENABLE %03b, seen %b",
+              expected,
+              status[2:0],
+              irq_enable,
+              irq
+              ));
+  endtask
+
+  // Sticky cause set, then cleared by its own W1C
+  task automatic check_sticky_irq(input int cause, input string what);
+    int unsigned caller_epoch = u_apb.epoch;
+    logic [31:0] status;
+
+    read_irq_status(status);
+    if (u_apb.epoch != caller_epoch) return;
+    if (!status[cause])
+      tb_fail($sformatf("IRQ_STATUS %03b after %s, expected bit %0d set", status[2:0], what, cause
+              ));
+    u_apb.write(REG_IRQ_STATUS, 32'(1) << cause);
+    read_irq_status(status);
+    if (u_apb.epoch != caller_epoch) return;
+    if (status[cause])
+      tb_fail($sformatf(
+              "IRQ_STATUS %03b after W1C of bit %0d following %s, expected it clear",
+              status[2:0],
+              cause,
+              what
+              ));
+  endtask
+
+  // Reset values, field widths, strobes, unmapped and read-only addresses
+  task automatic register_check();
+    logic [7:0] staging[11] = '{
+        REG_REF_BASE_LO,
+        REG_REF_BASE_HI,
+        REG_SEARCH_BASE_LO,
+        REG_SEARCH_BASE_HI,
+        REG_OUT_BASE_LO,
+        REG_OUT_BASE_HI,
+        REG_PITCH,
+        REG_LINES,
+        REG_SAMPLES,
+        REG_THRESHOLD,
+        REG_TAG
+    };
+    logic [31:0] staging_mask[11] = '{
+        32'hFFFF_FFFF,
+        32'h0000_00FF,
+        32'hFFFF_FFFF,
+        32'h0000_00FF,
+        32'hFFFF_FFFF,
+        32'h0000_00FF,
+        32'hFFFF_FFFF,
+        32'h0000_00FF,
+        32'h0000_0FFF,
+        32'h0000_FFFF,
+        32'h0000_00FF
+    };
+    logic [7:0] unmapped[6] = '{8'h08, 8'h0C, 8'h3C, 8'h5C, 8'h80, 8'hFC};
+    logic [7:0] read_only[5] = '{REG_ID, REG_CONFIG, REG_LEVELS, REG_STATUS, REG_RECORDS};
+
+    // Reset values
+    u_apb.read_expect(REG_ID, ID_VALUE, "ID");
+    u_apb.read_expect(REG_CONFIG, CONFIG_VALUE, "CONFIG");
+    foreach (staging[i])
+      u_apb.read_expect(staging[i], '0, $sformatf("staging register %02h at reset", staging[i]));
+    u_apb.read_expect(REG_LEVELS, '0, "LEVELS at reset");
+    u_apb.read_expect(REG_STATUS, '0, "STATUS at reset");
+    u_apb.read_expect(REG_RECORDS, '0, "RECORDS at reset");
+    u_apb.read_expect(REG_IRQ_STATUS, '0, "IRQ_STATUS at reset");
+    u_apb.read_expect(REG_IRQ_ENABLE, '0, "IRQ_ENABLE at reset");
+    u_apb.read_expect(REG_COMPLETION, '0, "COMPLETION of an empty queue");
+
+    // Unmapped and read-only addresses ignore writes
+    foreach (unmapped[i]) begin
+      u_apb.write(unmapped[i], '1);
+      u_apb.read_expect(unmapped[i], '0, $sformatf("unmapped %02h", unmapped[i]));
+    end
+    foreach (read_only[i]) u_apb.write(read_only[i], '1);
+    u_apb.write(REG_COMPLETION, '1);
+    u_apb.read_expect(REG_ID, ID_VALUE, "ID after a write");
+    u_apb.read_expect(REG_CONFIG, CONFIG_VALUE, "CONFIG after a write");
+    u_apb.read_expect(REG_LEVELS, '0, "LEVELS after a write");
+    u_apb.read_expect(REG_STATUS, '0, "STATUS after a write");
+    u_apb.read_expect(REG_RECORDS, '0, "RECORDS after a write");
+    u_apb.read_expect(REG_COMPLETION, '0, "COMPLETION after a write");
+
+    // Field widths
+    foreach (staging[i]) begin
+      u_apb.write(staging[i], '1);
+      u_apb.read_expect(staging[i], staging_mask[i], $sformatf(
+                        "staging register %02h after writing ones", staging[i]));
+    end
+    u_apb.write(REG_IRQ_ENABLE, '1);
+    u_apb.read_expect(REG_IRQ_ENABLE, 32'h7, "IRQ_ENABLE after writing ones");
+    u_apb.write(REG_IRQ_ENABLE, '0);
+    u_apb.write(REG_IRQ_STATUS, '1);
+    u_apb.read_expect(REG_IRQ_STATUS, '0, "IRQ_STATUS after W1C of ones");
+
+    // Byte strobes
+    u_apb.write(REG_PITCH, '0);
+    u_apb.write(REG_PITCH, 32'h1122_3344, 4'b0101);
+    u_apb.read_expect(REG_PITCH, 32'h0022_0044, "PITCH after a write with PSTRB 0101");
+    u_apb.write(REG_PITCH, 32'hAABB_CCDD, 4'b1010);
+    u_apb.read_expect(REG_PITCH, 32'hAA22_CC44, "PITCH after a write with PSTRB 1010");
+
+    // Back to the reset state the driver assumes
+    foreach (staging[i]) u_apb.write(staging[i], '0);
+
+    irq_enable = config_h.irq_check ? 3'b111 : 3'b001;
+    u_apb.write(REG_IRQ_ENABLE, 32'(irq_enable));
+    u_apb.read_expect(REG_IRQ_ENABLE, 32'(irq_enable), "IRQ_ENABLE");
+  endtask
+
+  // Reset changes on the falling clock edge. The scoreboard forgets the jobs only after the memory
+  // has stopped taking handshakes.
+  task automatic apply_reset(input int cycles);
+    @(negedge clk);
+    rst_n = 0;
+    @(posedge clk);
+    scoreboard.reset_applied();
+    repeat (cycles - 1) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1;
+    u_apb.read_id_after_reset();
+  endtask
+
+  task automatic wait_for_queue_space(input int unsigned era_epoch);
+    logic [31:0] levels;
+    if (accepted - popped < QUEUE_DEPTH) return;
+    forever begin
+      u_apb.read(REG_LEVELS, levels);
+      if (u_apb.epoch != era_epoch || levels[3:0] < QUEUE_DEPTH) return;
+      repeat (POLL_CYCLES / 4) @(posedge clk);
+    end
+  endtask
+
+  task automatic pusher(input int phase, input int unsigned era_epoch);
+    pst_tb_job job;
+    bit refused;
+    bit ok;
+
+    foreach (scoreboard.jobs[i]) begin
+      job = scoreboard.jobs[i];
+      if (job.phase != phase) continue;
+      if (u_apb.epoch != era_epoch) break;
+
+      pusher_state = $sformatf("waiting for queue space for job %0d", job.number);
+      if (job.status != STATUS_REFUSED) wait_for_queue_space(era_epoch);
+      pusher_state = $sformatf("pushing job %0d", job.number);
+      era_started  = 1;
+      u_apb.push_job(job, refused, ok);
+      if (!ok) break;
+
+      if (job.status == STATUS_REFUSED) begin
+        if (!refused)
+          tb_fail($sformatf("%s: push accepted, expected it refused with PSLVERR", job.name()));
+        if (config_h.irq_check)
+          check_sticky_irq(IRQ_REFUSED, $sformatf("the refused push of job %0d", job.number));
+      end else begin
+        if (refused)
+          tb_fail($sformatf("%s: push refused with PSLVERR, expected it accepted", job.name()));
+        scoreboard.job_pushed(job);
+        accepted++;
+      end
+    end
+    pusher_state = "done";
+    pushing_done = 1;
+  endtask
+
+  // Pop what LEVELS reports, then check STATUS and RECORDS while the block is idle
+  task automatic collect(input int unsigned era_epoch, input longint unsigned seen_cycle);
+    logic [31:0] levels;
+    logic [31:0] entry;
+    logic [31:0] status;
+    logic [31:0] status_after;
+    logic [31:0] records;
+    logic [31:0] irq_status;
+    pst_tb_job job;
+    pst_tb_job next;
+
+    u_apb.read(REG_LEVELS, levels);
+    if (u_apb.epoch != era_epoch) return;
+    if (levels[3:0] > QUEUE_DEPTH || levels[11:8] > QUEUE_DEPTH || levels[7:4] != 0 || levels[31:12] != 0)
+      tb_fail($sformatf("LEVELS read %08h, levels must be 0 to 8 and other bits zero", levels));
+    if (levels[11:8] == 0) return;
+
+    if (config_h.irq_check) begin
+      u_apb.write(REG_IRQ_STATUS, 32'(1) << IRQ_COMPLETION);
+      read_irq_status(irq_status);
+      if (u_apb.epoch != era_epoch) return;
+      if (!irq_status[IRQ_COMPLETION])
+        tb_fail($sformatf(
+                "IRQ_STATUS %03b with %0d completions queued, expected bit 0 set",
+                irq_status[2:0],
+                levels[11:8]
+                ));
+    end
+
+    repeat (levels[11:8]) begin
+      u_apb.pop_completion(entry);
+      if (u_apb.epoch != era_epoch) return;
+      job = scoreboard.completion(entry, seen_cycle);
+      popped++;
+      if (config_h.irq_check && entry[9:8] != STATUS_DONE)
+        check_sticky_irq(IRQ_ABORTED, $sformatf("the aborted job %0d", job.number));
+    end
+
+    u_apb.read(REG_STATUS, status);
+    u_apb.read(REG_RECORDS, records);
+    u_apb.read(REG_STATUS, status_after);
+    u_apb.read(REG_LEVELS, levels);
+    if (u_apb.epoch != era_epoch) return;
+    if (levels[11:8] != 0) return;
+
+    if (status[31:16] != 0 || status[7:2] != 0 || status[1] && !status[0])
+      tb_fail($sformatf("STATUS read %08h, aborting without busy or stray bits", status));
+    next = scoreboard.running_job();
+    if (status[0] && next != null) begin
+      if (status[15:8] != next.tag)
+        tb_fail($sformatf("STATUS active tag %02h while %s runs", status[15:8], next.name()));
+      if (status[1] && next.status == STATUS_DONE)
+        tb_fail($sformatf(
+                "STATUS aborting while %s runs, expected to finish with status 0", next.name()));
+    end
+    if (!status[0] && !status_after[0]) begin
+      if (status_after[15:8] != job.tag)
+        tb_fail($sformatf(
+                "STATUS active tag %02h after %s, expected its tag", status_after[15:8], job.name()
+                ));
+      if (records != 32'(job.okay_records))
+        tb_fail($sformatf(
+                "RECORDS after %s: expected %0d records answered OKAY, seen %0d",
+                job.name(),
+                job.okay_records,
+                records
+                ));
+    end
+  endtask
+
+  // Let the completion queue fill, check that the sequencer stalls, then pop one entry at a time
+  task automatic hold_completions(input int unsigned era_epoch);
+    logic [31:0] levels;
+    logic [31:0] entry;
+    logic [31:0] status;
+    logic [31:0] irq_status;
+    int target;
+    int queued;
+    int reads_before;
+    int writes_before;
+    longint unsigned seen_cycle;
+
+    while (!pushing_done && u_apb.epoch == era_epoch) @(posedge clk);
+    target = accepted < QUEUE_DEPTH ? accepted : QUEUE_DEPTH;
+    queued = accepted - target;
+    forever begin
+      u_apb.read(REG_LEVELS, levels);
+      if (u_apb.epoch != era_epoch) return;
+      if (int'(levels[11:8]) > target)
+        tb_fail($sformatf("LEVELS %08h shows more than %0d completions", levels, target));
+      if (int'(levels[11:8]) == target) break;
+      repeat (POLL_CYCLES) @(posedge clk);
+    end
+    seen_cycle = tb_cycle;
+
+    // Stalled with a full completion queue
+    if (int'(levels[3:0]) != queued)
+      tb_fail($sformatf(
+              "LEVELS %08h with the completion queue full, expected %0d jobs queued", levels, queued
+              ));
+    u_apb.read_expect(REG_STATUS, '0, "STATUS busy with the completion queue full", 32'h1);
+    reads_before  = u_memory.reads_accepted;
+    writes_before = u_memory.writes_accepted;
+    repeat (QUIET_CYCLES) begin
+      @(posedge clk);
+      if (axi_arvalid || axi_awvalid)
+        tb_fail("AXI address valid while the completion queue is full and no job may run");
+    end
+    if (u_memory.reads_accepted != reads_before || u_memory.writes_accepted != writes_before)
+      tb_fail("AXI transfer started while the completion queue is full");
+    u_apb.read_expect(REG_STATUS, '0, "STATUS busy with the completion queue full", 32'h1);
+    u_apb.read_expect(REG_LEVELS, levels, "LEVELS with the completion queue full");
+    if (config_h.irq_check) begin
+      read_irq_status(irq_status);
+      if (!irq_status[IRQ_COMPLETION])
+        tb_fail("IRQ_STATUS completion pending clear with a full completion queue");
+    end
+
+    repeat (target) begin
+      u_apb.pop_completion(entry);
+      if (u_apb.epoch != era_epoch) return;
+      void'(scoreboard.completion(entry, seen_cycle));
+      popped++;
+      if (config_h.irq_check && entry[9:8] != STATUS_DONE)
+        check_sticky_irq(IRQ_ABORTED, "an aborted job");
+    end
+  endtask
+
+  task automatic collector(input int unsigned era_epoch);
+    int waited;
+    longint unsigned seen_cycle;
+
+    if (config_h.pop_at_end) hold_completions(era_epoch);
+    forever begin
+      if (u_apb.epoch != era_epoch || pushing_done && popped == accepted) return;
+      waited = 0;
+      while (!irq && waited < POLL_CYCLES && u_apb.epoch == era_epoch) begin
+        @(posedge clk);
+        waited++;
+      end
+      seen_cycle = tb_cycle;
+      collect(era_epoch, seen_cycle);
+
+      // irq follows IRQ_STATUS with a two-cycle lag
+      repeat (3) @(posedge clk);
+    end
+  endtask
+
+  task automatic run_era(input int phase);
+    int unsigned era_epoch = u_apb.epoch;
+
+    accepted = 0;
+    popped = 0;
+    pushing_done = 0;
+    fork
+      pusher(phase, era_epoch);
+      collector(era_epoch);
+    join
+  endtask
+
+  task automatic reset_process();
+    while (tb_cycle < config_h.reset_at_cycle || !era_started) @(posedge clk);
+    tb_info("reset asserted");
+    apply_reset(RESET_CYCLES);
+    register_check();
+    reset_done = 1;
+  endtask
+
+  // Idle state once every job has completed
+  task automatic final_check();
+    logic [31:0] status;
+    pst_tb_job last;
+
+    repeat (DRAIN_CYCLES) @(posedge clk);
+    u_apb.read_expect(REG_LEVELS, '0, "LEVELS at the end");
+    u_apb.read_expect(REG_STATUS, '0, "STATUS busy and aborting at the end", 32'h3);
+    u_apb.read_expect(REG_COMPLETION, '0, "COMPLETION at the end");
+    read_irq_status(status);
+    if (status[IRQ_COMPLETION])
+      tb_fail("IRQ_STATUS completion pending at the end with the queue empty");
+    if (config_h.irq_check && status != 0)
+      tb_fail($sformatf("IRQ_STATUS %03b at the end, expected zero", status[2:0]));
+    foreach (scoreboard.runs[i]) if (scoreboard.runs[i].completed) last = scoreboard.runs[i];
+    if (last != null && last.era == scoreboard.era) begin
+      u_apb.read_expect(REG_STATUS, {16'h0, last.tag, 8'h0}, "STATUS active tag at the end",
+                        32'h0000_FF00);
+      u_apb.read_expect(REG_RECORDS, 32'(last.okay_records), $sformatf(
+                        "RECORDS after %s", last.name()));
+    end
+  endtask
+
+  function automatic longint unsigned default_timeout();
+    longint unsigned cycles = 200_000;
+    foreach (scoreboard.jobs[i])
+    if (scoreboard.jobs[i].status != STATUS_REFUSED)
+      cycles += 50_000 + 800 * longint'(scoreboard.jobs[i].records) +
+            8 * longint'(config_h.read_latency) * longint'(scoreboard.jobs[i].lines);
+    if (config_h.reset_enable) cycles += config_h.reset_at_cycle;
+    return cycles;
+  endfunction
+
+  initial begin
+    config_h = new;
+    memory = new;
+    scoreboard = new;
+
+    if (!$value$plusargs("dir=%s", dir)) tb_fail("no +dir=DIR given");
+    if (!$value$plusargs("case=%s", case_name)) case_name = base_name(dir);
+    config_h.load({dir, "/tb.cfg"});
+    memory.load({dir, "/memory.hex"});
+    scoreboard.load_jobs({dir, "/jobs.txt"});
+    scoreboard.load_expected({dir, "/expected.txt"});
+    scoreboard.open_actual({dir, "/actual.txt"});
+    void'($urandom(config_h.seed));
+    timeout_cycles = config_h.timeout_cycles != 0 ? config_h.timeout_cycles : default_timeout();
+    idle_limit = 20_000 + 16 * longint'(config_h.read_latency + config_h.write_latency);
+    u_memory.attach(config_h, memory, scoreboard);
+
+    // Power-on reset, with the same first access as after any reset
+    @(posedge clk);
+    apply_reset(RESET_CYCLES);
+    register_check();
+
+    if (config_h.reset_enable) begin
+      fork
+        reset_process();
+      join_none
+    end
+
+    run_era(0);
+    if (config_h.reset_enable) begin
+      wait (reset_done);
+      @(posedge clk);
+      run_era(1);
+    end
+
+    final_check();
+    scoreboard.final_check();
+    scoreboard.write_figures({dir, "/figures.txt"});
+    $display("PASS %s", case_name);
+    $finish;
+  end
+
+endmodule
