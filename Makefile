@@ -177,14 +177,25 @@ $(BUILD)/tests/simulator/case/%.result: dv/tests/cases/%.json $(BUILD)/filelists
 
 # Coverage
 
-coverage: $(call test_results,coverage)
+# The full-size throughput case reaches no line, branch or cover point that the smaller cases miss,
+# and it alone would take longer than all of them, so coverage leaves it out.
+COVERAGE_SKIP ?= throughput_full
+COVERAGE_WAIVERS := dv/coverage_waivers.txt
+COVERAGE_RESULTS := $(filter-out $(patsubst %,$(BUILD)/tests/coverage/case/%.result,$(COVERAGE_SKIP)), \
+  $(call test_results,coverage))
+
+# Only the data of this run's tests is merged, so a skipped or removed test leaves nothing behind
+coverage: $(COVERAGE_RESULTS)
 	@$(RUN_TEST) --summary $(KNOWN_ISSUES) $^ || true
-	@dat=$$(find $(BUILD)/tests/coverage -name coverage.dat); \
+	@dat=$$(for r in $^; do if [ -f $${r%.result}/coverage.dat ]; then echo $${r%.result}/coverage.dat; fi; done); \
 	if [ -z "$$dat" ]; then echo "coverage: no coverage data"; exit 1; fi; \
-	verilator_coverage --write-info $(BUILD)/coverage/coverage.info $$dat; \
+	verilator_coverage --write $(BUILD)/coverage/coverage.dat $$dat; \
+	verilator_coverage --write-info $(BUILD)/coverage/coverage.info $(BUILD)/coverage/coverage.dat; \
 	rm -rf $(BUILD)/coverage/annotated; \
-	verilator_coverage --annotate $(BUILD)/coverage/annotated --annotate-min 1 $$dat > /dev/null
-	@awk -v min=$(COVERAGE_MIN) -f scripts/coverage.awk $(BUILD)/coverage/coverage.info
+	verilator_coverage --annotate $(BUILD)/coverage/annotated --annotate-min 1 \
+	  $(BUILD)/coverage/coverage.dat > /dev/null
+	@awk -v min=$(COVERAGE_MIN) -v waivers=$(COVERAGE_WAIVERS) -f scripts/coverage.awk \
+	  $(BUILD)/coverage/coverage.info $(BUILD)/coverage/coverage.dat
 
 # Formal
 

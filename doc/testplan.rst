@@ -162,29 +162,123 @@ internal reset can begin low without an edge, and its flops are then cleared onl
 Cover points
 ------------
 
-.. list-table::
+The cover points sit in ``dv/tb/tb_cover.sv``. Most of them watch the ports of ``pst_top``. The
+queue, reset and record order points also read a few nets of ``pst_top`` and ``pst_csr`` by
+hierarchical name, and ``tb_cover_tie`` is bound into both argmax units to watch their compares.
+Every top-level run counts them, and ``make coverage`` reports each one as hit, missed or excluded.
+A missed point fails the target.
+
+.. list-table:: Memory traffic
    :header-rows: 1
 
    * - Cover point
      - Event
+     - Cases
    * - ``c_read_interleave``
      - Consecutive read beats of different IDs inside a burst
+     - most cases
    * - ``c_reads_eight``
      - Eight read bursts outstanding
-   * - ``c_read_backpressure``, ``c_write_backpressure``, ``c_ar_stalled``
-     - ``axi_rready`` or ``axi_bready`` low with data waiting, AR waiting
+     - most cases
+   * - ``c_ar_stalled``
+     - ``axi_arvalid`` waiting for ``axi_arready``
+     - cases with stalls
+   * - ``c_read_backpressure``, ``c_write_backpressure``
+     - ``axi_rready`` or ``axi_bready`` low with a beat or response waiting
+     - excluded, see below
    * - ``c_w_before_aw_handshake``
      - W beat accepted while its address waits
+     - ``err_awready_low``, ``err_write``, ``stalls_all_channels``
    * - ``c_odd_last_beat``
      - Last beat with ``axi_wstrb`` 00FF
-   * - ``c_read_error``, ``c_write_error``, ``c_errors_same_cycle``
-     - Error responses, alone and in one cycle
+     - ``small_l1_s16``, ``small_sizes``, ``stalls_all_channels``
+
+.. list-table:: Errors, queues and reset
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+     - Cases
+   * - ``c_read_error``, ``c_read_error_ref``, ``c_read_error_search``
+     - Read error on any stream, on ID 0 and on ID 1
+     - ``err_read_write_same_cycle`` (ID 0), ``err_read``, ``err_awready_low`` (ID 1)
+   * - ``c_write_error``, ``c_errors_same_cycle``
+     - Write error, and read and write errors in one cycle
+     - ``err_write``, ``err_read_write_same_cycle``
    * - ``c_read_error_aw_stalled``
-     - Read error while an address waits for ``axi_awready``
-   * - ``c_push_refused``, ``c_completion_empty``, ``c_completion_valid``
-     - Refused push, pop of an empty and of a full completion queue
-   * - ``c_irq``, ``c_reset_with_reads``, ``c_access_in_reset_release``
-     - irq rising, reset with reads outstanding, access starting as ``rst_n`` rises
+     - Read error while a write address waits for ``axi_awready``
+     - ``err_awready_low``
+   * - ``c_push_refused``, ``c_push_to_full_queue``
+     - Refused push, and a push while the job queue holds 8 jobs
+     - ``queue_refused_params``, ``queue_full``
+   * - ``c_start_blocked_by_completions``
+     - A job waits only because the completion queue holds 8 entries
+     - ``queue_completion_full``
+   * - ``c_completion_empty``, ``c_completion_valid``
+     - Pop of an empty and of a non-empty completion queue
+     - every case
+   * - ``c_irq``
+     - ``irq`` rising
+     - every case
+   * - ``c_reset_mid_job``, ``c_reset_with_reads``
+     - ``rst_n`` falls while a job runs, and while read bursts are outstanding
+     - ``reset_mid_traffic``, ``cov_reset_reads`` (both)
+   * - ``c_access_in_reset_release``
+     - APB access starting as ``rst_n`` rises
+     - every case
+
+.. list-table:: Records and peaks
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+     - Cases
+   * - ``c_edge_axial_plus``, ``c_edge_axial_minus``
+     - Written record with the axial edge flag at a = 15 and at a = -15
+     - ``corner_edges``, ``corner_ties``
+   * - ``c_edge_lateral_plus``, ``c_edge_lateral_minus``
+     - Written record with the lateral edge flag at b = 3 and at b = -3
+     - ``corner_edges``, ``corner_ties``
+   * - ``c_zero_energy``
+     - Written record with the zero-energy flag
+     - ``corner_zero_constant``, ``cov_write_stall``
+   * - ``c_array0_overtakes``, ``c_array1_overtakes``
+     - An array hands a record to the writer while an earlier point is still on the other array
+     - ``cov_write_stall`` (both), ``corner_ties`` (array 1)
+   * - ``c_tie_abs_b``, ``c_tie_abs_a``, ``c_tie_sign_b``, ``c_tie_sign_a``
+     - Equal lane values at an argmax compare, decided by abs(b), abs(a), b and a in turn
+     - ``corner_ties`` (all four), ``corner_flat_lateral``, ``corner_zero_constant``
+
+Records normally reach the writer in raster order, because the arrays take points one beat apart
+and run at the same pace. A point overtakes only when its fit skips the divider (an edge on both
+axes, D = 0 or zero energy) and the earlier point on the other array divides on both axes. Array 1
+can lead array 0 by one beat only after a write stall releases array 1 first across a beat
+boundary. ``cov_write_stall`` sets that up with write responses slower than four blocks of
+records, rows of 31 points, which change the raster parity of each array from row to row, and a
+constant kernel in every third column.
+
+With ``awready_low_at_rerr`` the memory holds ``axi_awready`` low from 16 cycles before the read
+error is due, and it holds back the error beat itself until a write address is waiting, for at
+most 8,000 cycles. The error then always meets a stalled address.
+
+Coverage run and exclusions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage`` runs the unit tests and the top-level cases in Verilator with line and user
+coverage, merges the data and reports line and branch coverage of every file in ``rtl/``. Branches
+are the if, else, case and conditional-operator points, and a point counts once per unit test or
+top-level context that compiles it. The target is 90 % of lines and of branches. ``throughput_full``
+is left out because it reaches nothing the smaller cases miss, and it alone would take longer than
+all of them together.
+
+Exclusions are listed in ``dv/coverage_waivers.txt``, one per line with the file, the line or line
+range (or the cover point) and the reason, and the run prints them with its report. An excluded
+line takes all its points out of both counts. The run fails when an exclusion matches no point or
+when every point it covers is hit. A stale line number or a point that has become reachable then
+shows up at once. Two RTL lines are excluded as unreachable at every built size (the one-beat drain
+mask of ``pst_corr`` and the lane value limit of ``pst_norm_lane``), and so are the two
+backpressure cover points, because the design holds ``axi_rready`` and ``axi_bready`` high out of
+reset.
 
 Settings
 --------

@@ -40,7 +40,7 @@ module pst_tb_axi_memory
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int AWREADY_HOLD_CYCLES = 16;
-  localparam int AWREADY_HOLD_LIMIT = 64;
+  localparam longint unsigned RERR_WAIT_LIMIT = 8000;
 
   class pst_tb_burst;
     pst_tb_job owner;
@@ -287,8 +287,15 @@ module pst_tb_axi_memory
   function automatic bit awready_held();
     if (!config_h.awready_low_at_rerr) return 0;
     if (rerr_given) return tb_cycle + 1 < rerr_given_cycle + AWREADY_HOLD_CYCLES;
-    return rerr_due_valid && tb_cycle + 1 + AWREADY_HOLD_CYCLES >= rerr_due &&
-        tb_cycle + 1 < rerr_due + AWREADY_HOLD_LIMIT;
+    return rerr_due_valid && tb_cycle + 1 + AWREADY_HOLD_CYCLES >= rerr_due;
+  endfunction
+
+  // With AWREADY held low the read error waits until a write address is stuck behind it. A block
+  // of records completes about every 2,000 cycles, and the limit keeps a job that has no more
+  // blocks to write alive.
+  function automatic bit read_error_waits();
+    return config_h.awready_low_at_rerr && !(axi_awvalid && !axi_awready) &&
+        tb_cycle < rerr_due + RERR_WAIT_LIMIT;
   endfunction
 
   // Choose the outputs of both response channels for the next cycle
@@ -308,6 +315,8 @@ module pst_tb_axi_memory
       candidate[i] = read_ready(i);
       if (candidate[i] && read_error_next(i)) r_error_ready = 1;
     end
+
+    for (int i = 0; i < 2; i++) if (read_error_next(i) && read_error_waits()) candidate[i] = 0;
 
     // Without interleave a started burst keeps the channel
     if (!config_h.interleave)
