@@ -710,7 +710,8 @@ and done pulses while no job runs are ignored.
      - The unit holds no work of the job
 
 ``rdma_csr_idle`` is high when no read burst is outstanding or queued. ``band_csr_idle`` is high
-when no fill is expected and no dispatched point is still being loaded. ``wdma_csr_idle`` is high
+when no line request is pending or unfilled, no dispatched point is still being loaded and, unless
+the job is aborting, every line has been requested and every point dispatched. ``wdma_csr_idle`` is high
 when no write burst is outstanding. It can be high while records wait for their burst, which is
 harmless because the sequencer also waits for ``wdma_csr_done``. ``wdma_csr_done`` is never
 pulsed for a job that has seen an error. ``corr_csr_idle``, ``norm_csr_idle`` and ``peak_csr_idle``
@@ -769,7 +770,11 @@ The band requests whole lines and ``pst_rdma`` returns their beats in request or
      - 2
      - Fill beat accepted, per stream (index 0 reference, 1 search)
 
-A fill beat transfers when ``rdma_band_fill_valid`` and the ready of its stream are both high.
+``band_rdma_req_valid`` holds its stream and line until ``rdma_band_req_ready``, and
+``csr_unit_abort`` withdraws a pending request. The band requests the line whose first user is
+the earlier point row first, and the order between the two streams is otherwise free.
+``band_rdma_fill_ready`` is high in every cycle after reset, and beats that arrive during an
+abort are taken and dropped. A fill beat transfers when ``rdma_band_fill_valid`` and the ready of its stream are both high.
 Beats of one line arrive in address order. After an error ``pst_rdma`` forwards no more beats, and
 ``rdma_band_fill_valid`` may fall without a transfer. Until the next start it keeps taking line
 requests and drops them.
@@ -855,7 +860,10 @@ in line order. A point is in flight from its dispatch until its fifth line has b
 search line n retires when the oldest point in flight or waiting has y - 5 > n, and a reference
 line when it has y - 2 > n. A retired RAM is requested for the next line of its stream. Point r
 is dispatched at a beat boundary to an array that is ready, once search line min(y + 5, L - 1)
-and reference line min(y + 2, L - 1) are resident, with array 0 preferred when both are ready.
+and reference line min(y + 2, L - 1) are resident. At most one point is dispatched per beat, and
+array 0 takes it when both arrays are free and ready. ``band_corr_line_valid`` is high once per
+line load, with its first word, and the word and index fields are meaningful only while their
+valid is high.
 
 Drain
 ~~~~~

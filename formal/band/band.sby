@@ -1,0 +1,35 @@
+[tasks]
+prove
+cover
+progress
+
+[options]
+prove: mode prove
+prove: depth 12
+cover: mode cover
+cover: depth 80
+progress: mode bmc
+progress: depth 128
+
+[engines]
+prove: smtbmc yices
+cover: smtbmc yices
+progress: abc bmc3
+
+[script]
+prove: read_slang -G PROGRESS=0 pst_pkg.sv pst_ram_sp.sv pst_band_window.sv pst_band_dispatch.sv pst_band_load.sv pst_band.sv formal_band.sv --top formal_band
+cover: read_slang -G PROGRESS=0 pst_pkg.sv pst_ram_sp.sv pst_band_window.sv pst_band_dispatch.sv pst_band_load.sv pst_band.sv formal_band.sv --top formal_band
+progress: read_slang -G PROGRESS=1 pst_pkg.sv pst_ram_sp.sv pst_band_window.sv pst_band_dispatch.sv pst_band_load.sv pst_band.sv formal_band.sv --top formal_band
+prep -flatten -top formal_band
+async2sync
+dffunmap
+opt_clean
+
+[files]
+../../rtl/pst_pkg.sv
+../../rtl/pst_ram_sp.sv
+../../rtl/pst_band_window.sv
+../../rtl/pst_band_dispatch.sv
+../../rtl/pst_band_load.sv
+../../rtl/pst_band.sv
+formal_band.sv
