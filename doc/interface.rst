@@ -846,8 +846,10 @@ at cycle ``SEGMENT_WORDS``.
 
 The band samples ``corr_band_ready`` in the cycle of ``band_corr_beat`` and loads line 0 of a new
 point into that array during the beat only when it was high and the array's previous point, if
-any, is in its last line. ``pst_corr`` raises ready only when its accumulators will be free and
-its drain buffer empty by the end of that beat. ``pst_wstat`` receives the same load signals as
+any, is in its last line. ``pst_corr`` raises ready, as seen in the cycle of ``band_corr_beat``, only when no point is
+partly loaded, at most one point has not yet entered its drain buffer, and the drain buffer is
+empty in that cycle. The words of a line arrive in increasing index order, word 0 in the cycle of
+``band_corr_line_valid``, and no load word arrives in the cycle of ``band_corr_beat``. ``pst_wstat`` receives the same load signals as
 its ``pst_corr``.
 
 Dispatch and band lines
@@ -870,11 +872,14 @@ Drain
 
 ``pst_corr`` drives the drain. In the cycle its drain buffer takes a point it asserts
 ``corr_wstat_capture``, and both units load their 217 sums for that point at the end of the cycle.
-A drain starts in a cycle where the buffer is full and ``norm_corr_ready`` is high and then
-presents four candidates per cycle for 55 cycles without a stall, candidate 4d + q on lane q in
+The first drain beat comes in the cycle after one in which the buffer is full and
+``norm_corr_ready`` is high, and the drain then presents four candidates per cycle for 55 cycles without a stall, candidate 4d + q on lane q in
 drain cycle d (only lane 0 in the last). ``corr_norm_valid`` and ``corr_wstat_shift`` are high in
 each of those cycles. ``wstat_norm_beat`` carries the statistics of the candidates that
-``corr_norm_beat`` carries in the same cycle, plus Sk and Skk of the point.
+``corr_norm_beat`` carries in the same cycle, plus Sk and Skk of the point. ``pst_wstat`` holds
+the statistics of a point in its drain buffer by the first drain beat, which at full size is
+well before the capture. Back-to-back points need K + 5 + 55 cycles at most in the five beats of a
+point (84 of 120 at full size).
 
 .. list-table:: Corr, wstat, norm and peak
    :header-rows: 1

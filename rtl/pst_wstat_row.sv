@@ -1,0 +1,190 @@
+// Window statistics row: running sums of one row's segment and the per-candidate accumulators
+//
+// As the segment words of a line arrive, the row registers them, then forms prefix sums of the
+// samples and of their squares, eight positions a word, in a log-depth tree followed by a running
+// carry. The sum over a candidate window is the prefix at its end minus the prefix just before its
+// start, so each accumulator subtracts one prefix and later adds another. The accumulators wrap
+// modulo their width, which leaves the final sums exact.
+module pst_wstat_row
+  import pst_pkg::AXI_DATA_W, pst_pkg::SAMPLE_W, pst_pkg::WORD_SAMPLES, pst_pkg::SUM_W,
+      pst_pkg::SQUARE_SUM_W;
+#(
+    parameter int unsigned ARRAY_COLS = pst_pkg::ARRAY_COLS,
+    parameter int unsigned KERNEL_SAMPLES = pst_pkg::KERNEL_SAMPLES,
+    localparam int unsigned LEVELS = $clog2(WORD_SAMPLES),
+    localparam int unsigned SQUARE_SPLIT = SAMPLE_W - 1,
+    localparam int unsigned PARTS = 2,
+    localparam int unsigned PART_SUM_W = SQUARE_SUM_W - SQUARE_SPLIT
+) (
+    input logic clk,
+
+    input logic                  band_corr_seg_valid,
+    // Bits 15:12 of each sample are not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [AXI_DATA_W-1:0] band_corr_seg_word,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Pipeline control
+    input logic [    LEVELS+2:0] wstat_row_stage_valid,
+    input logic                  wstat_row_first_word,
+    input logic [ARRAY_COLS-1:0] wstat_row_subtract,
+    input logic [ARRAY_COLS-1:0] wstat_row_add,
+    input logic [ARRAY_COLS-1:0] wstat_row_restart,
+
+    output logic [ARRAY_COLS-1:0][SUM_W-1:0]                 row_wstat_sum,
+    output logic [ARRAY_COLS-1:0][PARTS-1:0][PART_SUM_W-1:0] row_wstat_square_sum
+);
+
+  localparam int unsigned SEG_SKIP = pst_pkg::segment_skip(KERNEL_SAMPLES, ARRAY_COLS);
+  localparam int unsigned SQUARE_W = 2 * SAMPLE_W - 1;
+  localparam int unsigned PART_W = SQUARE_W - SQUARE_SPLIT;
+
+  logic [WORD_SAMPLES-1:0][SAMPLE_W-1:0] sample_q;
+  logic [WORD_SAMPLES-1:0][SUM_W-1:0] prefix_sum_q;
+  logic [WORD_SAMPLES-1:0][PARTS-1:0][PART_SUM_W-1:0] prefix_square_q;
+  logic [WORD_SAMPLES-1:0][SUM_W-1:0] delayed_sum_q;
+  logic [WORD_SAMPLES-1:0][PARTS-1:0][PART_SUM_W-1:0] delayed_square_q;
+
+  // A square goes on as its low SQUARE_SPLIT bits and the rest, each summed on its own, so the
+  // square adders are no longer than those of the sums. The parts are joined when the point is
+  // handed to the drain buffer.
+  function automatic logic [PARTS-1:0][PART_W-1:0] square_parts(
+      input logic signed [SAMPLE_W-1:0] sample);
+    logic signed [SQUARE_W-1:0] product;
+    product = sample * sample;
+    return {PART_W'(product[SQUARE_W-1:SQUARE_SPLIT]), PART_W'(product[SQUARE_SPLIT-1:0])};
+  endfunction
+
+  // Samples are registered before the square, because the band's word registers also drive the
+  // other array and both corr units. The line is not used before the next beat.
+  always_ff @(posedge clk) begin
+    if (band_corr_seg_valid) begin
+      for (int lane = 0; lane < WORD_SAMPLES; lane++) begin
+        sample_q[lane] <= band_corr_seg_word[16*lane+:SAMPLE_W];
+      end
+    end
+  end
+
+  // Samples and squares, then one tree level per stage
+  for (genvar level = 0; level <= LEVELS; level++) begin : g_level
+    localparam int unsigned LEVEL_SUM_W = SAMPLE_W + level;
+    localparam int unsigned LEVEL_PART_W = PART_W + level;
+
+    logic [WORD_SAMPLES-1:0][LEVEL_SUM_W-1:0] sum_q;
+    logic [WORD_SAMPLES-1:0][PARTS-1:0][LEVEL_PART_W-1:0] square_q;
+
+    if (level == 0) begin : g_square
+      always_ff @(posedge clk) begin
+        if (wstat_row_stage_valid[0]) begin
+          for (int lane = 0; lane < WORD_SAMPLES; lane++) begin
+            sum_q[lane] <= sample_q[lane];
+            square_q[lane] <= square_parts(sample_q[lane]);
+          end
+        end
+      end
+    end else begin : g_prefix
+      localparam int unsigned SPAN = 1 << (level - 1);
+
+      logic [WORD_SAMPLES-1:0][LEVEL_SUM_W-2:0] lower_sum;
+      logic [WORD_SAMPLES-1:0][PARTS-1:0][LEVEL_PART_W-2:0] lower_square;
+
+      assign lower_sum    = g_level[level-1].sum_q;
+      assign lower_square = g_level[level-1].square_q;
+
+      always_ff @(posedge clk) begin
+        if (wstat_row_stage_valid[level]) begin
+          for (int lane = 0; lane < WORD_SAMPLES; lane++) begin
+            if (lane >= SPAN) begin
+              sum_q[lane] <= LEVEL_SUM_W'($signed(
+                  lower_sum[lane]
+              )) + LEVEL_SUM_W'($signed(
+                  lower_sum[lane-SPAN]
+              ));
+              for (int part = 0; part < PARTS; part++) begin
+                square_q[lane][part] <= LEVEL_PART_W'(lower_square[lane][part])
+                    + LEVEL_PART_W'(lower_square[lane-SPAN][part]);
+              end
+            end else begin
+              sum_q[lane] <= LEVEL_SUM_W'($signed(lower_sum[lane]));
+              for (int part = 0; part < PARTS; part++) begin
+                square_q[lane][part] <= LEVEL_PART_W'(lower_square[lane][part]);
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Running prefix over the line
+  always_ff @(posedge clk) begin
+    if (wstat_row_stage_valid[LEVELS+1]) begin
+      for (int lane = 0; lane < WORD_SAMPLES; lane++) begin
+        if (wstat_row_first_word) begin
+          prefix_sum_q[lane] <= SUM_W'($signed(g_level[LEVELS].sum_q[lane]));
+        end else begin
+          prefix_sum_q[lane] <= prefix_sum_q[WORD_SAMPLES-1] +
+              SUM_W'($signed(g_level[LEVELS].sum_q[lane]));
+        end
+        for (int part = 0; part < PARTS; part++) begin
+          if (wstat_row_first_word) begin
+            prefix_square_q[lane][part] <= PART_SUM_W'(g_level[LEVELS].square_q[lane][part]);
+          end else begin
+            prefix_square_q[lane][part] <= prefix_square_q[WORD_SAMPLES-1][part]
+                + PART_SUM_W'(g_level[LEVELS].square_q[lane][part]);
+          end
+        end
+      end
+    end
+  end
+
+  // The end prefix is added one stage later than the start prefix is subtracted, so a window
+  // that starts and ends in the same word still sees one update per cycle.
+  always_ff @(posedge clk) begin
+    if (wstat_row_stage_valid[LEVELS+2]) begin
+      delayed_sum_q    <= prefix_sum_q;
+      delayed_square_q <= prefix_square_q;
+    end
+  end
+
+  // Candidate accumulators
+  for (genvar col = 0; col < ARRAY_COLS; col++) begin : g_col
+    localparam int START_POS = col + SEG_SKIP - 1;
+    localparam int END_POS = col + SEG_SKIP + KERNEL_SAMPLES - 1;
+    localparam int START_LANE = (START_POS < 0) ? 0 : START_POS % WORD_SAMPLES;
+    localparam int END_LANE = END_POS % WORD_SAMPLES;
+    localparam bit HAS_START = START_POS >= 0;
+
+    logic [SUM_W-1:0] sum_q;
+    logic [PARTS-1:0][PART_SUM_W-1:0] square_q;
+    logic [SUM_W-1:0] sum_operand;
+    logic [PARTS-1:0][PART_SUM_W-1:0] square_operand;
+    logic carry;
+
+    // A start prefix is subtracted as its complement, and the missing one comes with the end
+    // prefix of the same line. A restart then only loads the operand, which keeps it out of the
+    // adder's path.
+    assign sum_operand = wstat_row_add[col] ? delayed_sum_q[END_LANE] : ~prefix_sum_q[START_LANE];
+    assign square_operand = wstat_row_add[col] ?
+        delayed_square_q[END_LANE] : ~prefix_square_q[START_LANE];
+    assign carry = HAS_START && wstat_row_add[col];
+
+    always_ff @(posedge clk) begin
+      if (wstat_row_add[col] || wstat_row_subtract[col]) begin
+        if (wstat_row_restart[col]) begin
+          sum_q    <= sum_operand;
+          square_q <= square_operand;
+        end else begin
+          sum_q <= sum_q + sum_operand + SUM_W'(carry);
+          for (int part = 0; part < PARTS; part++) begin
+            square_q[part] <= square_q[part] + square_operand[part] + PART_SUM_W'(carry);
+          end
+        end
+      end
+    end
+
+    assign row_wstat_sum[col]        = sum_q;
+    assign row_wstat_square_sum[col] = square_q;
+  end
+
+endmodule
