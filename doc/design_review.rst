@@ -22,7 +22,7 @@ is kept here with its fix and the test or run that covers it.
      - Lane value in Q2.20 within 2^-19 of the exact NCC, a divider of 15 quotient bits, and the
        error budget with its curvature floor stated in the specification. Points below the floor
        are listed by the accuracy check, never dropped.
-     - FILL_1
+     - Case ``corner_flat_lateral`` and the accuracy check of every case (``make test``), and the lane accuracy sweep of the ``normpeak`` unit test
    * - 2
      - Windows scaled by 3 give the same exact NCC but different table entries, so the tie splits
        and the argmax picks (0, 2) instead of (0, 0). Separate lobes within 2^-19 of each other
@@ -31,13 +31,13 @@ is kept here with its fix and the test or run that covers it.
      - The lane value is the block's NCC and is defined bit-exactly. Normalization shifts are
        even, so power-of-two scaled windows give equal lane values. The double-precision check
        fits around the bit-exact model's integer peak.
-     - FILL_2
+     - Case ``corner_ties`` with identical, power-of-two scaled and 3x scaled windows (``make test``), and the tie and 3x cases of the ``normpeak`` unit test
    * - 3
      - Search frame equal to the reference frame. The lane rounds to exactly 1.0, which wraps to
        -1.0 in a Q1.19 lane and loses the argmax.
      - major
      - The lane has an integer bit and is limited to [-1, +1]. The record saturates at 0x7FFF.
-     - FILL_3
+     - Cases ``corner_identical`` and ``corner_fullscale`` (``make test``)
    * - 4
      - Abort while the write address is offered and AWREADY is low. Dropping the burst lowers
        AWVALID before READY, and data sent ahead of its address would pair with the next job's
@@ -45,36 +45,36 @@ is kept here with its fix and the test or run that covers it.
      - major
      - A burst is issued from the cycle its AWVALID rises and its data never starts earlier. An
        abort completes the address, every data beat through WLAST and the response.
-     - FILL_4
+     - Case ``err_awready_low`` followed by a clean job checked record for record (``make test``), the abort cases of the ``wdma`` unit test, and the AXI handshake assertions of the port and unit checkers
    * - 5
      - Read and write error responses in the same cycle. A first-error rule decides nothing, so
        the model and the design may post different status codes.
      - minor
      - A read error wins a same-cycle collision.
-     - FILL_5
+     - Case ``err_read_write_same_cycle`` (``make test``)
    * - 6
      - At job start the whole window (search lines 0 to 7, reference 0 to 4, 176 bursts) is
        requested at once, so search line 5 is complete after about 2,816 beats rather than 2,304.
      - minor
      - Job start budget restated at about 5,100 cycles, about 743,200 per frame pair.
-     - FILL_6
+     - Case ``throughput_full``, four full-size frame pairs at 742,989 cycles each (``make test``)
    * - 7
      - 737,280 / 821,000 is 89.8 %, so a run between 819,201 and 821,000 cycles meets the cycle
        figure but not the 90 % utilization figure.
      - minor
      - Both figures are checked: at most 821,000 cycles and at most 819,200 cycles.
-     - FILL_7
+     - Case ``throughput_full`` prints and checks both figures (``make test``)
    * - 8
      - The corr and wstat drain buffers (6,510 and 10,416 bits per array) exceed 4,096 bits but load
        in one cycle, so no macro can hold them.
      - minor
      - They are parallel-load shift chains in flip-flops with no addressing. Addressed arrays over
        4,096 bits, such as the peak unit's store of lane values, sit behind the RAM wrapper.
-     - FILL_8
+     - ``make synth`` lists the RAM macros and reports no inferred memory over 4,096 bits
    * - 9
      - The RMS axial target depends on the test pulse: about 0.039 sample at 4 samples per period
        and about 0.24 at 3.
      - minor
      - The specification fixes the speckle pulse at 3.5 MHz sampled at 20 MHz (5.7 samples per
        period).
-     - FILL_9
+     - Case ``speckle_shifts``, RMS axial error 0.021 sample (``make test``)
