@@ -70,7 +70,10 @@ module pst_corr
   pst_point_t active_point_q;
 
   // Kernel line buffers
+  // At reduced sizes some samples of a load word lie outside the window and are never used
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [WORD_SAMPLES-1:0][SAMPLE_W-1:0] kern_word_sample;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [KERNEL_SAMPLES-1:0][SAMPLE_W-1:0] kern_shadow_q;
   logic [KERNEL_SAMPLES-1:0][SAMPLE_W-1:0] kern_active_q;
   logic signed [SAMPLE_W-1:0] corr_row_kern_sample;

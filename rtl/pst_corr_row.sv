@@ -36,7 +36,10 @@ module pst_corr_row
     output logic [ARRAY_COLS-1:0][SKS_W-1:0] row_corr_sum
 );
 
+  // At reduced sizes some samples of a load word lie outside the window and are never used
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [WORD_SAMPLES-1:0][SAMPLE_W-1:0] seg_word_sample;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ SEG_SAMPLES-1:0][SAMPLE_W-1:0] seg_shadow_q;
   logic [ SEG_SAMPLES-1:0][SAMPLE_W-1:0] seg_tap_q;
 
