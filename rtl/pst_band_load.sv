@@ -60,6 +60,19 @@ module pst_band_load
   logic [AXI_DATA_W-1:0] sram_rdata[SEARCH_RAMS];
   logic [AXI_DATA_W-1:0] rram_rdata[REF_RAMS];
 
+  // Crossbar inputs padded to a power of two, so that no select can read past the RAMs
+  logic [AXI_DATA_W-1:0] sram_rdata_pad[2**SRAM_W];
+  logic [AXI_DATA_W-1:0] rram_rdata_pad[2**RRAM_W];
+
+  always_comb begin
+    for (int ram = 0; ram < 2 ** SRAM_W; ram++) begin
+      sram_rdata_pad[ram] = (ram < SEARCH_RAMS) ? sram_rdata[ram] : '0;
+    end
+    for (int ram = 0; ram < 2 ** RRAM_W; ram++) begin
+      rram_rdata_pad[ram] = (ram < REF_RAMS) ? rram_rdata[ram] : '0;
+    end
+  end
+
   for (genvar ram = 0; ram < SEARCH_RAMS; ram++) begin : g_search_ram
     pst_ram_sp #(
         .DEPTH(LINE_WORDS),
@@ -172,14 +185,14 @@ module pst_band_load
       seg_row_ok_s2 <= seg_row_ok_s1;
       line_s2       <= line_s1;
       for (int row = 0; row < ARRAY_ROWS; row++) begin
-        seg_data_s2[row] <= sram_rdata[seg_select_s1[row]];
+        seg_data_s2[row] <= sram_rdata_pad[seg_select_s1[row]];
       end
     end
     if (kern_taken_s1) begin
       kern_array_s2 <= kern_array_s1;
       kern_index_s2 <= kern_index_s1;
       kern_ok_s2    <= kern_ok_s1;
-      kern_data_s2  <= rram_rdata[kern_select_s1];
+      kern_data_s2  <= rram_rdata_pad[kern_select_s1];
     end
   end
 
