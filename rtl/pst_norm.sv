@@ -5,8 +5,9 @@
 // meets the lanes at their energy product. A small control pipe carries the beat's framing and
 // point descriptor alongside, and the corr handshake is held off while any beat is in flight.
 module pst_norm
-  import pst_pkg::NORM_LANES, pst_pkg::LANE_W, pst_pkg::ENERGY_W, pst_pkg::pst_point_t,
-      pst_pkg::pst_corr_beat_t, pst_pkg::pst_wstat_beat_t, pst_pkg::pst_lane_beat_t;
+  import pst_pkg::NORM_LANES, pst_pkg::NORM_LATENCY, pst_pkg::LANE_W, pst_pkg::ENERGY_W,
+      pst_pkg::pst_point_t, pst_pkg::pst_corr_beat_t, pst_pkg::pst_wstat_beat_t,
+      pst_pkg::pst_lane_beat_t;
 #(
     // Samples in a window, KERNEL_SAMPLES x KERNEL_LINES
     parameter int unsigned WINDOW_SIZE = pst_pkg::WINDOW_SIZE
@@ -23,7 +24,6 @@ module pst_norm
     output logic            norm_csr_idle
 );
 
-  localparam int unsigned NORM_LATENCY = 16;
   localparam int unsigned EK_STAGE = 3;
 
   typedef struct packed {

@@ -121,6 +121,9 @@ package pst_pkg;
   localparam int unsigned CANDIDATES = ARRAY_ROWS * ARRAY_COLS;
   localparam int unsigned DRAIN_CYCLES = (CANDIDATES + NORM_LANES - 1) / NORM_LANES;
 
+  // Cycles from a drain beat entering a norm lane to its candidate beat leaving it
+  localparam int unsigned NORM_LATENCY = 16;
+
   // Streams of the read port
   typedef enum logic {
     STREAM_REF    = 1'b0,
