@@ -18,6 +18,10 @@ FIELDS = ["id", "unit", "file", "line", "operator", "old", "new", "test", "waive
 UNITS = ["csr", "rdma", "band", "corr", "wstat", "norm", "peak", "wdma"]
 COPIED = ["Makefile", "rtl", "dv", "scripts", "tools", "lint"]
 MAX_WAIVED = 2
+PROOF_TIMEOUT = 600
+
+# A waiver that starts so names the equivalence proof that make mutants runs on the mutated copy
+PROVED = re.compile(r"^Proved equivalent by (\S+): ")
 
 # Only these verdicts of scripts/run-test count as a kill
 KILL_VERDICTS = ("FAIL exit", "FAIL no-pass-line", "FAIL check")
@@ -375,6 +379,34 @@ def run_tests(tree, tests, sim, timeout):
     return verdicts
 
 
+def run_proof(row, tree):
+    """Runs the row's equivalence proof with the original RTL in gold/ and the mutated RTL in gate/."""
+    name = PROVED.match(row["waiver"]).group(1)
+    proof = ROOT / name
+    if proof.suffix != ".eqy" or not proof.is_file():
+        return "unproved", f"no equivalence proof at {name}"
+    folder = tree / "proof"
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir()
+    shutil.copytree(ROOT / "rtl", folder / "gold")
+    shutil.copytree(tree / "rtl", folder / "gate")
+    log = folder / "eqy.log"
+    try:
+        with log.open("w") as handle:
+            result = subprocess.run(["eqy", "-f", "-d", "eqy", str(proof)], cwd=folder, stdout=handle,
+                                    stderr=subprocess.STDOUT, timeout=PROOF_TIMEOUT)
+    except FileNotFoundError:
+        return "unproved", "the equivalence checker eqy is not installed"
+    except subprocess.TimeoutExpired:
+        return "unproved", f"no verdict within {PROOF_TIMEOUT} s, see {log.relative_to(ROOT)}"
+    if result.returncode == 0 and (folder / "eqy/PASS").exists():
+        return "proved", ""
+    verdicts = [verdict for verdict in ("FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
+                if (folder / "eqy" / verdict).exists()]
+    return "unproved", f"{' '.join(verdicts) or 'no verdict'}, see {log.relative_to(ROOT)}"
+
+
 def run_mutant(row, tests, sim, timeout):
     line = locate(row)
     if line is None:
@@ -388,12 +420,16 @@ def run_mutant(row, tests, sim, timeout):
     path.write_text("".join(lines))
     verdicts = run_tests(tree, tests, sim, timeout)
     killers = [test for test, verdict in verdicts.items() if verdict.startswith(KILL_VERDICTS)]
+    if killers and PROVED.match(row["waiver"]):
+        return "error", f"killed by {' '.join(killers)} although its waiver says proved equivalent", line
     if killers:
         return "killed", " ".join(killers), line
     for status, prefix in (("nobuild", "FAIL build"), ("timeout", "FAIL timeout")):
         if any(verdict.startswith(prefix) for verdict in verdicts.values()):
             return status, "", line
     if all(verdict == "PASS" for verdict in verdicts.values()):
+        if PROVED.match(row["waiver"]):
+            return (*run_proof(row, tree), line)
         return ("waived" if row["waiver"] else "survived"), "", line
     return "error", "; ".join(f"{t}: {v}" for t, v in verdicts.items()), line
 
@@ -410,9 +446,9 @@ def run(args):
         sys.exit(f"no mutant in the table for: {' '.join(missing)}")
     selected = [row for row in rows if row["unit"] in units]
     failed = False
-    waivers = sum(1 for row in rows if row["waiver"])
+    waivers = sum(1 for row in rows if row["waiver"] and not PROVED.match(row["waiver"]))
     if waivers > MAX_WAIVED:
-        print(f"{waivers} mutants are waived, at most {MAX_WAIVED} may be")
+        print(f"{waivers} mutants are waived by reasoning, at most {MAX_WAIVED} may be")
         failed = True
 
     # Baseline and time limits
@@ -456,9 +492,10 @@ def run(args):
         print("rows that do not build or whose line is gone leave the table: "
               "python3 scripts/mutants.py prune")
     summary = ", ".join(f"{counts.get(s, 0)} {s}" for s in
-                        ("killed", "survived", "waived", "timeout", "nobuild", "gone", "error"))
+                        ("killed", "proved", "waived", "survived", "unproved", "timeout", "nobuild",
+                         "gone", "error"))
     print(f"mutants: {summary}")
-    failed |= any(status not in ("killed", "waived") for _, status, _ in outcomes)
+    failed |= any(status not in ("killed", "proved", "waived") for _, status, _ in outcomes)
     return 1 if failed else 0
 
 
