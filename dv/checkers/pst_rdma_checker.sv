@@ -209,11 +209,85 @@ module pst_rdma_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) stopped_q |-> !rdma_band_fill_valid)
   else $error("pst_rdma: beat forwarded after an error");
 
-  assert property (@(posedge clk) disable iff (!rst_n) (stopped_q || rdma_csr_error) |-> axi_rready)
+  // RREADY is a flop, so it can still be low in the cycle of the error pulse
+  assert property (@(posedge clk) disable iff (!rst_n) stopped_q |-> axi_rready)
   else $error("pst_rdma: beat refused after an error");
 
   assert property (@(posedge clk) disable iff (!rst_n) rdma_csr_idle |-> outstanding_q == 0
       && !axi_arvalid && !rdma_band_fill_valid)
   else $error("pst_rdma: idle with work in flight");
+
+  // Read order per ID through to the band, and whole lines per stream
+  localparam int unsigned ORDER_DEPTH = 16;
+
+  logic [AXI_DATA_W-1:0] order_data_q[2][ORDER_DEPTH];
+  int unsigned order_head_q[2];
+  int unsigned order_count_q[2];
+  int unsigned lines_requested_q[2];
+  int unsigned lines_filled_q[2];
+  logic stopped_before_q;
+  logic fill_fire;
+  int unsigned fill_stream;
+
+  assign fill_stream = 32'(rdma_band_fill_stream == STREAM_SEARCH);
+  assign fill_fire   = rdma_band_fill_valid && band_rdma_fill_ready[fill_stream];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stopped_before_q <= 1'b0;
+      for (int id = 0; id < 2; id++) begin
+        order_head_q[id]      <= 0;
+        order_count_q[id]     <= 0;
+        lines_requested_q[id] <= 0;
+        lines_filled_q[id]    <= 0;
+      end
+    end else begin
+      stopped_before_q <= stopped_q && !csr_unit_start;
+      for (int id = 0; id < 2; id++) begin
+        if (csr_unit_start) begin
+          order_head_q[id]      <= 0;
+          order_count_q[id]     <= 0;
+          lines_requested_q[id] <= 0;
+          lines_filled_q[id]    <= 0;
+        end else begin
+          if (r_fire && r_stream == id && !stopped_q) begin
+            order_data_q[id][(order_head_q[id]+order_count_q[id])%ORDER_DEPTH] <= axi_rdata;
+          end
+          if (fill_fire && fill_stream == id && !stopped_q) begin
+            order_head_q[id] <= (order_head_q[id] + 1) % ORDER_DEPTH;
+          end
+          order_count_q[id] <= order_count_q[id] + 32'(r_fire && r_stream == id && !stopped_q)
+              - 32'(fill_fire && fill_stream == id && !stopped_q);
+          lines_requested_q[id] <= lines_requested_q[id] + 32'(line_push[id]);
+          lines_filled_q[id] <= lines_filled_q[id]
+              + 32'(fill_fire && fill_stream == id && rdma_band_fill_last);
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) fill_fire && !stopped_q
+      |-> order_count_q[fill_stream] != 0
+      && rdma_band_fill_data == order_data_q[fill_stream][order_head_q[fill_stream]])
+  else $error("pst_rdma: fill beat of stream %0d out of read order", fill_stream);
+
+  assert property (@(posedge clk) disable iff (!rst_n) order_count_q[0] < ORDER_DEPTH
+      && order_count_q[1] < ORDER_DEPTH)
+  else $error("pst_rdma: more read beats in flight than the order model holds");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rdma_csr_idle && !stopped_q
+      |-> lines_filled_q[0] == lines_requested_q[0] && lines_filled_q[1] == lines_requested_q[1])
+  else
+    $error(
+        "pst_rdma: idle with %0d of %0d reference and %0d of %0d search lines filled",
+        lines_filled_q[0],
+        lines_requested_q[0],
+        lines_filled_q[1],
+        lines_requested_q[1]
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n) stopped_q && stopped_before_q
+      |-> rdma_band_req_ready)
+  else $error("pst_rdma: line request refused after an error");
 
 endmodule
