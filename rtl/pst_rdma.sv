@@ -76,7 +76,6 @@ module pst_rdma #(
   logic                            discard_q;
   logic                            error_now;
   logic                            stop_now;
-  logic                            error_q;
   logic                            job_clear;
 
   // Line requests
@@ -147,14 +146,10 @@ module pst_rdma #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       discard_q <= 1'b0;
-      error_q   <= 1'b0;
-    end else begin
-      if (job_clear) begin
-        discard_q <= 1'b0;
-      end else if (error_now || csr_unit_abort) begin
-        discard_q <= 1'b1;
-      end
-      error_q <= r_accept && (axi_rresp != RESP_OKAY);
+    end else if (job_clear) begin
+      discard_q <= 1'b0;
+    end else if (error_now || csr_unit_abort) begin
+      discard_q <= 1'b1;
     end
   end
 
@@ -371,7 +366,7 @@ module pst_rdma #(
   end
 
   // Outputs
-  assign rdma_csr_error        = error_q;
+  assign rdma_csr_error        = error_now;
   assign rdma_band_req_ready   = req_ready_q;
   assign rdma_band_fill_valid  = fill_valid_q;
   assign rdma_band_fill_stream = fill_beat_q.stream;

@@ -542,8 +542,9 @@ module formal_rdma
   always_ff @(posedge clk) begin
     if (!init_q) begin
       assert (u_rdma.discard_q == stopped_q);
-      assert (u_rdma.error_q == bad_beat_q);
-      assert (u_rdma.error_q == u_rdma.error_now);
+      // The error output is formed from the read register, and it must equal the error of the
+      // handshake a cycle earlier, which is what bad_beat_q holds
+      assert (rdma_csr_error == bad_beat_q);
       assert (!bad_beat_q || (u_rdma.r_valid_s1 && u_rdma.r_resp_s1 != RESP_OKAY));
       if (u_rdma.r_valid_s1 && !bad_beat_q) begin
         assert (u_rdma.r_resp_s1 == RESP_OKAY);
