@@ -198,4 +198,70 @@ module pst_wdma_checker #(
       && !axi_awvalid && !axi_wvalid)
   else $error("pst_wdma: idle with a write outstanding");
 
+  // Per job: burst addresses, beat contents and a single done
+  localparam int unsigned MODEL_RECORDS = 128;
+
+  int unsigned                       job_bursts_q;
+  int unsigned                       job_beats_q;
+  logic                              job_done_q;
+  pst_record_data_t                  merged_data_q [MODEL_RECORDS];
+  pst_record_data_t                  popped_data;
+  int unsigned                       burst_records;
+  logic             [AXI_ADDR_W-1:0] burst_addr;
+  int unsigned                       beat_record;
+
+  assign popped_data = head_pop[1] ? head_record[1].data : head_record[0].data;
+  assign burst_records = (job_points > 32 * (job_bursts_q + 1)) ? 32
+      : (job_points > 32 * job_bursts_q) ? job_points - 32 * job_bursts_q : 0;
+  assign burst_addr = csr_unit_job.out_base + AXI_ADDR_W'(256 * job_bursts_q);
+  assign beat_record = 2 * job_beats_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_bursts_q <= 0;
+      job_beats_q  <= 0;
+      job_done_q   <= 1'b0;
+    end else if (csr_unit_start) begin
+      job_bursts_q <= 0;
+      job_beats_q  <= 0;
+      job_done_q   <= 1'b0;
+    end else begin
+      job_bursts_q <= job_bursts_q + 32'(aw_new);
+      job_beats_q  <= job_beats_q + 32'(w_fire);
+      job_done_q   <= job_done_q || wdma_csr_done;
+    end
+  end
+
+  // Indices 128 apart share a slot. The later one is merged only after the beat of the earlier one
+  // has been written, because at most two blocks wait in the buffer.
+  always_ff @(posedge clk) begin
+    if (head_pop != '0) begin
+      merged_data_q[popped_index%MODEL_RECORDS] <= popped_data;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) axi_awvalid && axi_awready |=> !axi_awvalid)
+  else $error("pst_wdma: AWVALID not low between bursts");
+
+  assert property (@(posedge clk) disable iff (!rst_n) aw_new |-> axi_awaddr == burst_addr
+      && 32'(axi_awlen) + 1 == (burst_records + 1) / 2)
+  else $error("pst_wdma: burst %0d at %h with length %0d", job_bursts_q, axi_awaddr, axi_awlen);
+
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire
+      |-> axi_wdata[RECORD_W-1:0] == merged_data_q[beat_record%MODEL_RECORDS]
+      && (axi_wstrb != '1
+          || axi_wdata[AXI_DATA_W-1:RECORD_W] == merged_data_q[(beat_record+1)%MODEL_RECORDS]))
+  else
+    $error(
+        "pst_wdma: beat of records %0d and %0d does not carry them", beat_record, beat_record + 1
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n) wdma_csr_done
+      |-> !job_done_q && job_beats_q == (job_points + 1) / 2)
+  else $error("pst_wdma: second done, or done after %0d beats", job_beats_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) wdma_csr_idle
+      |-> w_started_q == aw_presented_q)
+  else $error("pst_wdma: idle before every issued burst has sent its data");
+
 endmodule
