@@ -591,9 +591,12 @@ Reads fetch whole lines. A line of S samples is 2S bytes, split into bursts of 2
 offsets 0, 256 and so on from the line start, the last of which may be shorter. Each burst uses
 INCR with 16-byte beats. The reference stream uses ID 0 and the search stream ID 1, and at most 8
 read bursts are outstanding in total. Read data must return in order within an ID and may
-interleave between IDs. ``axi_rready`` is low only while the read beat buffer is full, which
-happens only when the band cannot take the beat at the head of the buffer. Every line of the job inside the frame is read once per stream, and lines
-outside the frame are never read.
+interleave between IDs. ``axi_rready`` is a flop. It is low only in the cycle after one in which
+the read beat buffer (four beats) and the read register together held three beats or more, and
+the buffer fills that far only after the band has held off a fill of the job. From the cycle after
+an ``rdma_csr_error`` pulse or the first cycle of ``csr_unit_abort``, ``axi_rready`` stays high
+until the next job starts, but in the cycle of the error pulse itself it can still be low. Every line of
+the job inside the frame is read once per stream, and lines outside the frame are never read.
 
 Writes carry two records per beat, record r in bits 64 × (r mod 2) + 63 down to 64 × (r mod 2).
 A burst covers the records of one aligned 256-byte block (32 records, 16 beats), and the last
@@ -713,8 +716,11 @@ and done pulses while no job runs are ignored.
 when no line request is pending or unfilled, no dispatched point is still being loaded and, unless
 the job is aborting, every line has been requested and every point dispatched. ``wdma_csr_idle`` is high
 when no write burst is outstanding. It can be high while records wait for their burst, which is
-harmless because the sequencer also waits for ``wdma_csr_done``. ``wdma_csr_done`` is never
-pulsed for a job that has seen an error. ``corr_csr_idle``, ``norm_csr_idle`` and ``peak_csr_idle``
+harmless because the sequencer also waits for ``wdma_csr_done``. ``wdma_csr_done`` never pulses
+with or after a ``wdma_csr_error`` pulse, nor after the first cycle of ``csr_unit_abort``. Abort
+rises a cycle after a read error pulse, so done can still pulse together with ``rdma_csr_error``
+or in the cycle abort rises, and the sequencer then posts the read error all the same.
+``corr_csr_idle``, ``norm_csr_idle`` and ``peak_csr_idle``
 are high when no point is inside that unit, including its output registers. A point that moves
 between units is held by one of them in every cycle, so the AND of all idle signals is high only
 when the job has drained. The sequencer ends a job when all units are idle and either
