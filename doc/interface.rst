@@ -635,6 +635,16 @@ point's record is handed to the write side within 1,024 cycles of the point's di
 point is dispatched within 4,096 cycles of the previous one. The proofs at the reduced size check
 the same bounds with their own constants.
 
+Within this, ``pst_wdma`` takes a record within 8 + max(B + 2, R) + 15 R + 16 cycles, counted
+from the first cycle in which that record and every record of a lower index have been offered.
+R is the longest run of cycles in which ``axi_awready`` or ``axi_wready`` stays low against a
+valid, and B the longest run of cycles in which a write whose address and last beat were taken has
+no response. A record waits for the write channel at most once, when two full blocks sit in the
+buffer and the older one still needs a response slot and its 16 beats. With B = 256 the bound is
+282 cycles when AWREADY and WREADY never stall and 522 cycles when they stall for up to 16 cycles.
+On the 4 by 4 grid of the proofs, a job of one block, no record waits for the write channel, and
+every record is taken within 8 cycles whatever the write timing.
+
 The throughput target is at most 821,000 cycles per full frame pair (192 by 2,048) over four
 consecutive jobs with a 200-cycle read latency and random stalls on 25 % of the beats of every
 channel, which is at least 700 frame pairs per second. The two arrays together must also be busy

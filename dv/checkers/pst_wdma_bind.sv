@@ -12,6 +12,8 @@ bind pst_wdma pst_wdma_checker #(
     .wdma_csr_done   (wdma_csr_done),
     .wdma_csr_idle   (wdma_csr_idle),
     .wdma_csr_records(wdma_csr_records),
+    .peak_wdma_valid (peak_wdma_valid),
+    .peak_wdma_record(peak_wdma_record),
     .wdma_peak_ready (wdma_peak_ready),
     .axi_awvalid     (axi_awvalid),
     .axi_awready     (axi_awready),

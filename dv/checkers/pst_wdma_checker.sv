@@ -3,7 +3,10 @@
 /* verilator lint_off SYNCASYNCNET */
 module pst_wdma_checker #(
     parameter int unsigned AXI_ID_W = 4,
-    parameter int unsigned WRITE_OUTSTANDING = 4
+    parameter int unsigned WRITE_OUTSTANDING = 4,
+    // Subordinate timing under which the take bound is checked
+    parameter int unsigned READY_WAIT = 16,
+    parameter int unsigned RESPONSE_WAIT = 256
 ) (
     input logic                                              clk,
     input logic                                              rst_n,
@@ -17,6 +20,8 @@ module pst_wdma_checker #(
     input logic                                              wdma_csr_done,
     input logic                                              wdma_csr_idle,
     input logic                 [pst_pkg::POINT_COUNT_W-1:0] wdma_csr_records,
+    input logic                 [                       1:0] peak_wdma_valid,
+    input pst_pkg::pst_record_t                              peak_wdma_record[2],
     input logic                 [                       1:0] wdma_peak_ready,
     input logic                                              axi_awvalid,
     input logic                                              axi_awready,
@@ -263,5 +268,105 @@ module pst_wdma_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) wdma_csr_idle
       |-> w_started_q == aw_presented_q)
   else $error("pst_wdma: idle before every issued burst has sent its data");
+
+  // Take bound. A record counts as waiting from the first cycle in which it and every record of a
+  // lower index have been offered. MERGE_WAIT is the bound proved on the 4 by 4 grid, where the job
+  // fits in one block. On larger grids a record can also wait once for the older of two full blocks
+  // to be sent, which needs one write response and the sixteen beats of that block. A job in which
+  // the subordinate was slower than READY_WAIT or RESPONSE_WAIT is not checked.
+  localparam int unsigned MERGE_WAIT = 8;
+  localparam int unsigned ADDRESS_WAIT = (RESPONSE_WAIT + 2 > READY_WAIT) ? RESPONSE_WAIT + 2
+      : READY_WAIT;
+  localparam int unsigned TAKE_BOUND = MERGE_WAIT + ADDRESS_WAIT + 15 * READY_WAIT + 16;
+
+  int unsigned aw_refused_q;
+  int unsigned w_refused_q;
+  int unsigned b_silent_q;
+  int unsigned aw_taken_q;
+  int unsigned b_taken_q;
+  logic        b_pending;
+  logic        subordinate_slow;
+  logic        bound_armed_q;
+  logic        offered_q       [MAX_POINTS];
+  int unsigned offered_prefix_q;
+  int unsigned offered_prefix;
+  logic        take_checked;
+  int unsigned take_wait_q     [2];
+  logic [1:0]  take_waiting;
+
+  assign b_pending = b_taken_q < aw_taken_q && b_taken_q < w_started_q;
+  assign subordinate_slow = (axi_awvalid && !axi_awready && aw_refused_q >= READY_WAIT)
+      || (axi_wvalid && !axi_wready && w_refused_q >= READY_WAIT)
+      || (b_pending && !axi_bvalid && b_silent_q >= RESPONSE_WAIT);
+  assign take_checked = bound_armed_q && !subordinate_slow && !stopped_q && !wdma_csr_error
+      && !csr_unit_start;
+
+  // Every index below the prefix has been offered, this cycle included
+  always_comb begin
+    offered_prefix = offered_prefix_q;
+    while (offered_prefix < MAX_POINTS && (offered_q[offered_prefix]
+           || (peak_wdma_valid[0] && 32'(peak_wdma_record[0].index) == offered_prefix)
+           || (peak_wdma_valid[1] && 32'(peak_wdma_record[1].index) == offered_prefix))) begin
+      offered_prefix++;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_refused_q     <= 0;
+      w_refused_q      <= 0;
+      b_silent_q       <= 0;
+      aw_taken_q       <= 0;
+      b_taken_q        <= 0;
+      bound_armed_q    <= 1'b0;
+      offered_prefix_q <= 0;
+      for (int index = 0; index < MAX_POINTS; index++) begin
+        offered_q[index] <= 1'b0;
+      end
+      take_wait_q <= '{default: 0};
+    end else begin
+      aw_refused_q <= (axi_awvalid && !axi_awready) ? aw_refused_q + 1 : 0;
+      w_refused_q  <= (axi_wvalid && !axi_wready) ? w_refused_q + 1 : 0;
+      b_silent_q   <= (b_pending && !axi_bvalid) ? b_silent_q + 1 : 0;
+      aw_taken_q   <= aw_taken_q + 32'(axi_awvalid && axi_awready);
+      b_taken_q    <= b_taken_q + 32'(b_fire);
+      if (csr_unit_start) begin
+        bound_armed_q    <= 1'b1;
+        offered_prefix_q <= 0;
+        for (int index = 0; index < MAX_POINTS; index++) begin
+          offered_q[index] <= 1'b0;
+        end
+      end else begin
+        if (subordinate_slow) begin
+          bound_armed_q <= 1'b0;
+        end
+        offered_prefix_q <= offered_prefix;
+        for (int array = 0; array < 2; array++) begin
+          if (peak_wdma_valid[array]) begin
+            offered_q[peak_wdma_record[array].index] <= 1'b1;
+          end
+        end
+      end
+      for (int array = 0; array < 2; array++) begin
+        take_wait_q[array] <= (take_waiting[array] && !wdma_peak_ready[array])
+            ? take_wait_q[array] + 1 : 0;
+      end
+    end
+  end
+
+  for (genvar array = 0; array < 2; array++) begin : g_take
+    assign take_waiting[array] = take_checked && peak_wdma_valid[array]
+        && offered_prefix >= 32'(peak_wdma_record[array].index);
+
+    assert property (@(posedge clk) disable iff (!rst_n) take_waiting[array]
+        |-> take_wait_q[array] < TAKE_BOUND)
+    else
+      $error(
+          "pst_wdma: record %0d of array %0d not taken within %0d cycles",
+          peak_wdma_record[array].index,
+          array,
+          TAKE_BOUND
+      );
+  end
 
 endmodule

@@ -6,6 +6,7 @@ module formal_wdma
     parameter int unsigned ROWS = 4,
     parameter int unsigned ABORT = 0,
     parameter int unsigned PROGRESS = 0,
+    parameter int unsigned TAKE_BOUND = 0,
     localparam int unsigned POINTS = COLUMNS * ROWS,
     localparam int unsigned INDEX_W = $clog2(POINTS)
 ) (
@@ -863,6 +864,54 @@ module formal_wdma
           end
           if (!stopped_q) begin
             assert (stop_age_q == '0 && stop_events_q == '0 && stop_stall_q == '0);
+          end
+        end
+      end
+    end
+  end
+
+  // Take bound. A record counts as waiting from the first cycle in which it and every record of a
+  // lower index have been offered, and it must be taken within TAKE_BOUND cycles, the first one
+  // included. Offers stay up until taken, so the condition holds until the record is taken.
+  if (TAKE_BOUND != 0) begin : g_take
+    logic [1:0] lower_offered;
+    logic [5:0] take_wait_q   [2];
+
+    always_comb begin
+      for (int array = 0; array < 2; array++) begin
+        lower_offered[array] = 1'b1;
+        for (int index = 0; index < POINTS; index++) begin
+          if (8'(index) < points_q && INDEX_W'(index) < peak_next[array]
+              && owner_q[index] != array[0] && !sent_q[index]
+              && !(peak_wdma_valid[1-array] && peak_next[1-array] == INDEX_W'(index))) begin
+            lower_offered[array] = 1'b0;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int array = 0; array < 2; array++) begin
+        if (init_q || csr_unit_start || !busy_q || stopped_q) begin
+          take_wait_q[array] <= '0;
+        end else if (peak_wdma_valid[array] && !wdma_peak_ready[array] && lower_offered[array]
+                     && take_wait_q[array] != '1) begin
+          take_wait_q[array] <= take_wait_q[array] + 1'b1;
+        end else begin
+          take_wait_q[array] <= '0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!init_q) begin
+        for (int array = 0; array < 2; array++) begin
+          if (busy_q && !stopped_q && !csr_unit_start && peak_wdma_valid[array]
+              && lower_offered[array]) begin
+            assert (32'(take_wait_q[array]) < TAKE_BOUND);
+          end
+          if (take_wait_q[array] != '0) begin
+            assert (peak_wdma_valid[array] && lower_offered[array] && busy_q);
           end
         end
       end
