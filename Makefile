@@ -22,6 +22,7 @@ MUTANT_COUNT ?= 30
 export TEST_TIMEOUT
 
 include tools/tools.mk
+include tools/pnr.mk
 
 # Design
 TOP := pst_top
@@ -76,6 +77,7 @@ help:
 	@echo "formal    every formal/*/*.sby"
 	@echo "coverage  line and branch coverage of the test run in Verilator"
 	@echo "mutants   mutant runs of the units in UNITS=\"...\""
+	@echo "pnr       layout of the reduced top and of pst_norm at both corners, with their checks"
 
 # Lint
 
@@ -233,6 +235,56 @@ $(BUILD)/synth/$(TOP).v: $(RTL_DEPS) syn/pst_top.sdc tools/synth.tcl
 	  > $(@D)/synth.log 2>&1; then :; \
 	else tail -n 20 $(@D)/synth.log; cat $(@D)/summary.txt 2>/dev/null || true; exit 1; fi
 
+# Layout
+
+# The reduced top holds every unit. pst_norm keeps its full-width lanes at any size, so it is also
+# laid out alone, at the full size.
+PNR_DESIGNS ?= top norm
+pnr_top_top := $(TOP)
+pnr_params_top := $(REDUCED)
+pnr_keep_top := $(UNIT_MODULES)
+pnr_top_norm := pst_norm
+pnr_params_norm :=
+pnr_keep_norm :=
+PNR_CORES ?= 3
+PNR_CONFIG := syn/config.mk
+PNR_DEPS := $(PNR_CONFIG) syn/pnr.sdc syn/reset_timing.tcl syn/final_figures.tcl tools/pnr.mk
+
+pnr: $(foreach d,$(PNR_DESIGNS),pnr-$(d)) pnr-equivalence pnr-gate
+
+pnr-synth: $(foreach d,$(PNR_DESIGNS),$(BUILD)/pnr/$(d)/synth.v)
+
+pnr-%: $(BUILD)/pnr/%/figures.txt
+	@cat $<
+
+# Synthesis for layout, with the stages folder for the equivalence checker
+$(BUILD)/pnr/%/synth.v: $(RTL_DEPS) syn/pnr.sdc tools/pnr_synth.tcl tools/pnr.mk
+	@mkdir -p $(@D)
+	@rm -rf $(@D)/stages
+	@echo "synthesis for layout of $*: $(@D)/synth.log"
+	@if $(call pnr_synth_run,$(@D),$(RTL_F),$(pnr_top_$*),syn/pnr.sdc,$(SYNTH_LIBS),$(pnr_keep_$*),$(SYNTH_DONT_USE),rst_n,$(pnr_params_$*)) \
+	  > $(@D)/synth.log 2>&1; then :; else tail -n 20 $(@D)/synth.log; rm -f $@; exit 1; fi
+	@findings=$$($(call pnr_synth_findings,$(@D)/synth.log)); \
+	if [ -n "$$findings" ]; then echo "$$findings"; rm -f $@; echo "synthesis for layout of $*: findings above"; exit 1; fi
+
+# The flow copies the netlist in its synthesis step. Later make calls of the flow would redo that
+# step and every one after it, so they are told that its results are up to date.
+pnr_flow_results = $(abspath $(BUILD)/pnr/$(1)/flow)/results/asap7/$(1)/base
+pnr_flow_vars = PNR_DESIGN=$(1) PNR_TOP=$(pnr_top_$(1)) PNR_NETLIST=$(abspath $(BUILD)/pnr/$(1)/synth.v)
+
+$(BUILD)/pnr/%/route.v: $(BUILD)/pnr/%/synth.v $(PNR_DEPS)
+	@rm -rf $(@D)/flow
+	@echo "layout of $*: $(@D)/flow.log"
+	@if $(call pnr_flow_run,$(PNR_CONFIG),$(@D)/flow,synth,$(call pnr_flow_vars,$*)) > $(@D)/flow.log 2>&1 && \
+	  $(call pnr_flow_run,$(PNR_CONFIG),$(@D)/flow,finish,$(call pnr_flow_vars,$*) \
+	    -o $(call pnr_flow_results,$*)/1_2_yosys.v -o $(call pnr_flow_results,$*)/1_2_yosys.sdc) \
+	    >> $(@D)/flow.log 2>&1; then :; else tail -n 30 $(@D)/flow.log; exit 1; fi
+	@cp $(call pnr_flow_results,$*)/6_final.v $@
+
+$(BUILD)/pnr/%/figures.txt: $(BUILD)/pnr/%/route.v scripts/pnr_figures.py
+	@python3 scripts/pnr_figures.py --design $* --flow $(@D)/flow > $@.tmp || { cat $@.tmp; rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
+
 # Mutants
 
 mutants:
@@ -246,4 +298,4 @@ clean:
 
 FORCE:
 
-.PHONY: all help lint elab test coverage formal synth mutants mutants-draw clean FORCE
+.PHONY: all help lint elab test coverage formal synth pnr pnr-synth mutants mutants-draw clean FORCE
