@@ -28,9 +28,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY_LB_ADDON = 0.10
 
-# Timing repair on every violating endpoint, with a little hold margin at the fast corner
+# Timing repair on every violating endpoint
 export TNS_END_PERCENT = 100
-export HOLD_SLACK_MARGIN = 10
 
 # Hooks: the synchronized reset is timed from clock tree synthesis on, and the final stage writes
 # the slack of each corner and the routing figures for the report script.

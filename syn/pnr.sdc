@@ -3,14 +3,20 @@
 set clk_period 1739
 
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+# Jitter and margin cost setup only. Hold keeps a small margin for the step from estimated to
+# extracted wires, because a hold check launches and captures on the same edge.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
 
 # Neighbours on the same clock
-# Every port but the clock is taken to join a flop of the same clock outside. The partner is given
-# 35 % of the cycle on its side of the port, which leaves 65 % to us. The minimum input delay is the
+# Every port but the clock is taken to join a flop of the same clock on the far side. The chip's
+# APB and AXI partners are given 35 % of the cycle on their side of each port, which leaves 65 % to
+# us. A unit laid out alone meets the registers of its neighbouring units, so its far side is only a
+# clock-to-output delay and the wire between the units, taken as 20 %. The minimum input delay is the
 # shortest path out of a partner's flop, and the minimum output delay is the hold time of the
 # partner's flop.
-set io_max [expr {0.35 * $clk_period}]
+set io_share [expr {[llength [get_ports -quiet apb_psel]] > 0 ? 0.35 : 0.20}]
+set io_max [expr {$io_share * $clk_period}]
 set in_min 40
 set out_min -20
 
