@@ -77,7 +77,7 @@ help:
 	@echo "formal    every formal/*/*.sby"
 	@echo "coverage  line and branch coverage of the test run in Verilator"
 	@echo "mutants   mutant runs of the units in UNITS=\"...\""
-	@echo "pnr       layout of the reduced top and of pst_norm at both corners, with their checks"
+	@echo "pnr       layout of the reduced top, pst_norm and pst_peak at both corners, with their checks"
 
 # Lint
 
@@ -238,14 +238,17 @@ $(BUILD)/synth/$(TOP).v: $(RTL_DEPS) syn/pst_top.sdc tools/synth.tcl
 # Layout
 
 # The reduced top holds every unit. pst_norm keeps its full-width lanes at any size, so it is also
-# laid out alone, at the full size.
-PNR_DESIGNS ?= top norm
+# laid out alone at the full size, and so is pst_peak, whose lane RAM only maps to a macro there.
+PNR_DESIGNS ?= top norm peak
 pnr_top_top := $(TOP)
 pnr_params_top := $(REDUCED)
 pnr_keep_top := $(UNIT_MODULES)
 pnr_top_norm := pst_norm
 pnr_params_norm :=
 pnr_keep_norm :=
+pnr_top_peak := pst_peak
+pnr_params_peak :=
+pnr_keep_peak :=
 PNR_CORES ?= 3
 PNR_CONFIG := syn/config.mk
 PNR_DEPS := $(PNR_CONFIG) syn/pnr.sdc syn/reset_timing.tcl syn/final_figures.tcl tools/pnr.mk
