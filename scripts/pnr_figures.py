@@ -15,6 +15,7 @@ FIGURE_LINES = [
     (re.compile(r"^cell area (\d+(?:\.\d+)?)$"), "cell_area"),
     (re.compile(r"^die area (\d+(?:\.\d+)?)$"), "die_area"),
     (re.compile(r"^unrouted nets (\d+)$"), "unrouted"),
+    (re.compile(r"^router markers (\d+)$"), "markers"),
 ]
 
 # Lines of the router's DRC report; each violation starts with its type
@@ -52,7 +53,7 @@ def parse_figures(path):
         else:
             raise ReportError(f"{path}:{number}: cannot parse: {line}")
 
-    for key in ("cells", "macros", "cell_area", "die_area", "unrouted"):
+    for key in ("cells", "macros", "cell_area", "die_area", "unrouted", "markers"):
         if key not in figures:
             raise ReportError(f"{path}: no line for {key.replace('_', ' ')}")
     for corner in CORNERS:
@@ -85,6 +86,9 @@ def main():
     try:
         figures = parse_figures(reports / "6_figures.rpt")
         drc = count_drc(reports / "5_route_drc.rpt")
+        # The report and the database must agree, so a report that was not written in full is caught
+        if drc != figures["markers"]:
+            raise ReportError(f"{drc} violations in the DRC report, {figures['markers']} in the layout")
     except ReportError as error:
         print(f"{args.design}: {error}")
         return 1

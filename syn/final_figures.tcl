@@ -48,4 +48,11 @@ foreach net [$block getNets] {
   }
 }
 puts $figures "unrouted nets $unrouted"
+
+# Violations that the router left, as markers in the database
+set drc_category [$block findMarkerCategory DRC]
+if {$drc_category eq "NULL"} {
+  error "the layout has no DRC markers of the router"
+}
+puts $figures "router markers [$drc_category getMarkerCount]"
 close $figures
