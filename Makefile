@@ -253,15 +253,19 @@ PNR_CORES ?= 3
 PNR_CONFIG := syn/config.mk
 PNR_DEPS := $(PNR_CONFIG) syn/pnr.sdc syn/reset_timing.tcl syn/final_figures.tcl tools/pnr.mk
 
+PNR_SYNTH_NETLISTS := $(foreach d,$(PNR_DESIGNS),$(BUILD)/pnr/$(d)/synth.v)
+PNR_ROUTED_NETLISTS := $(foreach d,$(PNR_DESIGNS),$(BUILD)/pnr/$(d)/route.v)
+PNR_FIGURES := $(foreach d,$(PNR_DESIGNS),$(BUILD)/pnr/$(d)/figures.txt)
+
 pnr: $(foreach d,$(PNR_DESIGNS),pnr-$(d)) pnr-equivalence pnr-gate
 
-pnr-synth: $(foreach d,$(PNR_DESIGNS),$(BUILD)/pnr/$(d)/synth.v)
+pnr-synth: $(PNR_SYNTH_NETLISTS)
 
-pnr-%: $(BUILD)/pnr/%/figures.txt
+$(addprefix pnr-,$(PNR_DESIGNS)): pnr-%: $(BUILD)/pnr/%/figures.txt
 	@cat $<
 
 # Synthesis for layout, with the stages folder for the equivalence checker
-$(BUILD)/pnr/%/synth.v: $(RTL_DEPS) syn/pnr.sdc tools/pnr_synth.tcl tools/pnr.mk
+$(PNR_SYNTH_NETLISTS): $(BUILD)/pnr/%/synth.v: $(RTL_DEPS) syn/pnr.sdc tools/pnr_synth.tcl tools/pnr.mk
 	@mkdir -p $(@D)
 	@rm -rf $(@D)/stages
 	@echo "synthesis for layout of $*: $(@D)/synth.log"
@@ -275,7 +279,7 @@ $(BUILD)/pnr/%/synth.v: $(RTL_DEPS) syn/pnr.sdc tools/pnr_synth.tcl tools/pnr.mk
 pnr_flow_results = $(abspath $(BUILD)/pnr/$(1)/flow)/results/asap7/$(1)/base
 pnr_flow_vars = PNR_DESIGN=$(1) PNR_TOP=$(pnr_top_$(1)) PNR_NETLIST=$(abspath $(BUILD)/pnr/$(1)/synth.v)
 
-$(BUILD)/pnr/%/route.v: $(BUILD)/pnr/%/synth.v $(PNR_DEPS)
+$(PNR_ROUTED_NETLISTS): $(BUILD)/pnr/%/route.v: $(BUILD)/pnr/%/synth.v $(PNR_DEPS)
 	@rm -rf $(@D)/flow
 	@echo "layout of $*: $(@D)/flow.log"
 	@if $(call pnr_flow_run,$(PNR_CONFIG),$(@D)/flow,synth,$(call pnr_flow_vars,$*)) > $(@D)/flow.log 2>&1 && \
@@ -284,9 +288,11 @@ $(BUILD)/pnr/%/route.v: $(BUILD)/pnr/%/synth.v $(PNR_DEPS)
 	    >> $(@D)/flow.log 2>&1; then :; else tail -n 30 $(@D)/flow.log; exit 1; fi
 	@cp $(call pnr_flow_results,$*)/6_final.v $@
 
-$(BUILD)/pnr/%/figures.txt: $(BUILD)/pnr/%/route.v scripts/pnr_figures.py
+$(PNR_FIGURES): $(BUILD)/pnr/%/figures.txt: $(BUILD)/pnr/%/route.v scripts/pnr_figures.py
 	@python3 scripts/pnr_figures.py --design $* --flow $(@D)/flow > $@.tmp || { cat $@.tmp; rm -f $@.tmp; exit 1; }
 	@mv $@.tmp $@
+
+PHONY_PNR := pnr pnr-synth $(addprefix pnr-,$(PNR_DESIGNS))
 
 # Mutants
 
@@ -301,4 +307,6 @@ clean:
 
 FORCE:
 
-.PHONY: all help lint elab test coverage formal synth pnr pnr-synth mutants mutants-draw clean FORCE
+PHONY_PNR := pnr pnr-synth $(addprefix pnr-,$(PNR_DESIGNS))
+
+.PHONY: all help lint elab test coverage formal synth $(PHONY_PNR) mutants mutants-draw clean FORCE
