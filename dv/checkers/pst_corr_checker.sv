@@ -1,4 +1,4 @@
-// Assertions for pst_corr: load protocol, accumulator hand-over, drain stream and exact sums
+// Assertions for pst_corr: load protocol, operand routing, products, accumulation, drain and sums
 // Reset is sampled by the clocked assertions as well as used by the model flops
 /* verilator lint_off SYNCASYNCNET */
 module pst_corr_checker #(
@@ -50,6 +50,7 @@ module pst_corr_checker #(
   localparam int unsigned CANDIDATES = ARRAY_ROWS * ARRAY_COLS;
   localparam int unsigned DRAIN_CYCLES = (CANDIDATES + NORM_LANES - 1) / NORM_LANES;
   localparam int unsigned SLOTS = 4;
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
 
   typedef logic signed [SKS_W-1:0] sks_t;
 
@@ -77,6 +78,51 @@ module pst_corr_checker #(
   int unsigned head_q;
   int unsigned count_q;
   logic sks_match;
+
+  // Tap schedule of the line in compute, as the beats give it
+  logic compute_start;
+  logic tap_valid_q;
+  int unsigned tap_q;
+  logic compute_first_q;
+  logic compute_last_q;
+  int compute_kern_q[KERNEL_SAMPLES];
+  int compute_seg_q[ARRAY_ROWS][SEG_SAMPLES];
+  logic valid_s1_q;
+  logic restart_s1_q;
+  logic last_s1_q;
+  logic valid_s2_q;
+  logic restart_s2_q;
+  logic last_s2_q;
+  logic finish;
+
+  // PE signals
+  logic [ARRAY_ROWS-1:0][ARRAY_COLS-1:0][SAMPLE_W-1:0] pe_kern;
+  logic [ARRAY_ROWS-1:0][ARRAY_COLS-1:0][SAMPLE_W-1:0] pe_seg;
+  logic [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] pe_valid_s0;
+  logic [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] pe_valid_s1;
+  logic [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] pe_valid_s2;
+  logic [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] pe_restart_s2;
+  logic [ARRAY_ROWS-1:0][ARRAY_COLS-1:0][pst_pkg::PRODUCT_W-1:0] pe_product;
+  logic [ARRAY_ROWS-1:0][ARRAY_COLS-1:0][pst_pkg::PRODUCT_W-1:0] pe_operand_product;
+  logic [ARRAY_ROWS-1:0][ARRAY_COLS-1:0][SKS_W-1:0] pe_sum;
+  logic stages_match;
+  logic operands_match;
+
+  // Sums of each PE's products, and the finished points waiting for their drain
+  sks_t product_sum_q[CANDIDATES];
+  logic product_sum_valid_q;
+  sks_t product_sum_next[CANDIDATES];
+  sks_t finished_q[SLOTS][CANDIDATES];
+  int unsigned finished_head_q;
+  int unsigned finished_count_q;
+  logic accumulators_match;
+  logic finished_match;
+
+  // Hand-over and drain, as the interface gives them
+  logic done_q;
+  logic full_q;
+  logic start_q;
+  int unsigned left_q;
 
   function automatic int sample_of(logic [pst_pkg::AXI_DATA_W-1:0] word, int lane);
     return int'($signed(word[16*lane+:SAMPLE_W]));
@@ -203,6 +249,198 @@ module pst_corr_checker #(
       end
     end
   end
+
+  // PEs, seen from the array
+  for (genvar row = 0; row < ARRAY_ROWS; row++) begin : g_row
+    for (genvar col = 0; col < ARRAY_COLS; col++) begin : g_col
+      assign pe_kern[row][col]       = pst_corr.g_row[row].u_row.g_pe[col].u_pe.corr_pe_kern_sample;
+      assign pe_seg[row][col]        = pst_corr.g_row[row].u_row.g_pe[col].u_pe.corr_pe_seg_sample;
+      assign pe_valid_s0[row][col]   = pst_corr.g_row[row].u_row.g_pe[col].u_pe.corr_pe_valid_s0;
+      assign pe_valid_s1[row][col]   = pst_corr.g_row[row].u_row.g_pe[col].u_pe.corr_pe_valid_s1;
+      assign pe_valid_s2[row][col]   = pst_corr.g_row[row].u_row.g_pe[col].u_pe.corr_pe_valid_s2;
+      assign pe_restart_s2[row][col] = pst_corr.g_row[row].u_row.g_pe[col].u_pe.corr_pe_restart_s2;
+      assign pe_product[row][col]    = pst_corr.g_row[row].u_row.g_pe[col].u_pe.product_s2;
+      assign pe_sum[row][col]        = pst_corr.g_row[row].u_row.g_pe[col].u_pe.pe_corr_sum;
+
+      assign pe_operand_product[row][col] =
+          $signed({{SAMPLE_W{pe_kern[row][col][SAMPLE_W-1]}}, pe_kern[row][col]})
+          * $signed({{SAMPLE_W{pe_seg[row][col][SAMPLE_W-1]}}, pe_seg[row][col]});
+
+      // The product of the two samples taken two cycles before
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pe_valid_s0[row][col] ##1 pe_valid_s1[row][col] |=> pe_product[row][col]
+          == $past(pe_operand_product[row][col], 2))
+      else
+        $error(
+            "pst_corr: PE row %0d column %0d product %0d, expected %0d x %0d",
+            row,
+            col,
+            $signed(pe_product[row][col]),
+            $signed($past(pe_kern[row][col], 2)),
+            $signed($past(pe_seg[row][col], 2))
+        );
+    end
+  end
+
+  // Tap schedule: a line loaded during one beat is computed in the next, tap t in cycle t + 1
+  // after that beat, and its product reaches the accumulator two cycles later
+  assign compute_start = band_corr_beat && line_pending_q;
+  assign finish = valid_s2_q && last_s2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_valid_q     <= 1'b0;
+      tap_q           <= 0;
+      compute_first_q <= 1'b0;
+      compute_last_q  <= 1'b0;
+      valid_s1_q      <= 1'b0;
+      restart_s1_q    <= 1'b0;
+      last_s1_q       <= 1'b0;
+      valid_s2_q      <= 1'b0;
+      restart_s2_q    <= 1'b0;
+      last_s2_q       <= 1'b0;
+    end else begin
+      if (compute_start) begin
+        tap_valid_q     <= 1'b1;
+        tap_q           <= 0;
+        compute_first_q <= model_first_q;
+        compute_last_q  <= model_last_q;
+      end else if (tap_valid_q) begin
+        tap_valid_q <= tap_q != KERNEL_SAMPLES - 1;
+        tap_q       <= tap_q + 1;
+      end
+      valid_s1_q   <= tap_valid_q;
+      restart_s1_q <= tap_valid_q && compute_first_q && tap_q == 0;
+      last_s1_q    <= tap_valid_q && compute_last_q && tap_q == KERNEL_SAMPLES - 1;
+      valid_s2_q   <= valid_s1_q;
+      restart_s2_q <= restart_s1_q;
+      last_s2_q    <= last_s1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (compute_start) begin
+      compute_kern_q <= model_kern_q;
+      compute_seg_q  <= model_seg_q;
+    end
+  end
+
+  always_comb begin
+    stages_match = 1'b1;
+    operands_match = 1'b1;
+    for (int row = 0; row < ARRAY_ROWS; row++) begin
+      for (int col = 0; col < ARRAY_COLS; col++) begin
+        stages_match &= pe_valid_s0[row][col] == tap_valid_q;
+        stages_match &= pe_valid_s1[row][col] == valid_s1_q;
+        stages_match &= pe_valid_s2[row][col] == valid_s2_q;
+        stages_match &= pe_restart_s2[row][col] == restart_s2_q;
+        if (tap_valid_q && tap_q < KERNEL_SAMPLES) begin
+          operands_match &= int'($signed(pe_kern[row][col])) == compute_kern_q[tap_q];
+          operands_match &= int'($signed(pe_seg[row][col])) == compute_seg_q[row][tap_q+col];
+        end
+      end
+    end
+  end
+
+  // Product sums: every accumulator against the sum of its own PE's products
+  always_comb begin
+    for (int row = 0; row < ARRAY_ROWS; row++) begin
+      for (int col = 0; col < ARRAY_COLS; col++) begin
+        product_sum_next[row*ARRAY_COLS+col] = (restart_s2_q ? '0 : product_sum_q[row*ARRAY_COLS+col])
+            + SKS_W'($signed(pe_product[row][col]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      product_sum_valid_q <= 1'b0;
+      finished_head_q     <= 0;
+      finished_count_q    <= 0;
+    end else begin
+      if (valid_s2_q && restart_s2_q) begin
+        product_sum_valid_q <= 1'b1;
+      end
+      if (valid_s2_q) begin
+        product_sum_q <= product_sum_next;
+      end
+      if (finish) begin
+        finished_q[(finished_head_q+finished_count_q)%SLOTS] <= product_sum_next;
+      end
+      finished_count_q <= finished_count_q + 32'(finish)
+          - 32'(corr_norm_valid && drain_index_q == DRAIN_CYCLES - 1);
+      if (corr_norm_valid && drain_index_q == DRAIN_CYCLES - 1) begin
+        finished_head_q <= (finished_head_q + 1) % SLOTS;
+      end
+    end
+  end
+
+  always_comb begin
+    accumulators_match = 1'b1;
+    for (int row = 0; row < ARRAY_ROWS; row++) begin
+      for (int col = 0; col < ARRAY_COLS; col++) begin
+        accumulators_match &= pe_sum[row][col] == product_sum_q[row*ARRAY_COLS+col];
+      end
+    end
+    finished_match = finished_count_q != 0;
+    for (int lane = 0; lane < NORM_LANES; lane++) begin
+      int c;
+      c = NORM_LANES * drain_index_q + lane;
+      if (c < CANDIDATES && corr_norm_beat.sks[lane] != finished_q[finished_head_q][c]) begin
+        finished_match = 1'b0;
+      end
+    end
+  end
+
+  // Hand-over: a finished point waits for the drain buffer, and the buffer for norm ready
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q  <= 1'b0;
+      full_q  <= 1'b0;
+      start_q <= 1'b0;
+      left_q  <= 0;
+    end else begin
+      done_q  <= (done_q && !corr_wstat_capture) || finish;
+      full_q  <= corr_wstat_capture || (full_q && !(corr_norm_valid && corr_norm_beat.last));
+      start_q <= full_q && !corr_norm_valid && norm_corr_ready;
+      if (start_q) begin
+        left_q <= DRAIN_CYCLES - 1;
+      end else if (left_q != 0) begin
+        left_q <= left_q - 1;
+      end
+    end
+  end
+
+  // Operand routing
+  assert property (@(posedge clk) disable iff (!rst_n) stages_match)
+  else $error("pst_corr: PE stage valid or restart off the tap schedule");
+
+  assert property (@(posedge clk) disable iff (!rst_n) tap_valid_q |-> operands_match)
+  else $error("pst_corr: a PE operand in tap %0d is not the sample the direct sum pairs", tap_q);
+
+  // Accumulation and drain of the products
+  assert property (@(posedge clk) disable iff (!rst_n) product_sum_valid_q |-> accumulators_match)
+  else $error("pst_corr: an accumulator differs from the sum of its PE's products");
+
+  assert property (@(posedge clk) disable iff (!rst_n) corr_norm_valid |-> finished_match)
+  else $error("pst_corr: drained Sks differs from the product sums in drain cycle %0d", drain_index_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) finish |-> !done_q && finished_count_q < 2)
+  else $error("pst_corr: a point finished over one still held");
+
+  // Latencies: capture K + 3 cycles after the last line's beat when the buffer is free, else as
+  // soon as it frees, then the first drain beat after a cycle with the buffer full and norm ready
+  assert property (@(posedge clk) disable iff (!rst_n) corr_wstat_capture == (done_q && !full_q))
+  else $error("pst_corr: capture %b with finished %b and buffer full %b", corr_wstat_capture, done_q,
+              full_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) corr_norm_valid == (start_q || left_q != 0))
+  else $error("pst_corr: drain valid %b off the drain schedule", corr_norm_valid);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      corr_norm_valid |-> corr_norm_beat.first == start_q
+      && corr_norm_beat.last == (start_q ? DRAIN_CYCLES == 1 : left_q == 1))
+  else $error("pst_corr: first or last flag off the drain schedule");
 
   // Loads
   assert property (@(posedge clk) disable iff (!rst_n)

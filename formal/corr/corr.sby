@@ -1,30 +1,39 @@
-# Drained Sks of pst_corr against the direct sum, at the reduced array size
-# Bounded: sums to 56 cycles (two points back to back, a held point and its drain), signs to
-# 35 cycles (the first point and its drain). Run with sby -j 3 to take about 2.5 minutes.
+# pst_corr at the proof size, every 12-bit sample value, no multiplier in any task
+# routing: each PE's operands in every tap and its stage valids, by PDR (unbounded)
+# accumulation: accumulator sums, capture and drain order, with products free and the control of
+#   the other two tasks assumed, by k-induction at depth 20 (unbounded)
+# latency: capture, drain start and drain length against the tap schedule, by PDR (unbounded)
+# reach: a held point, a drain waiting for norm, back-to-back drains, array 1's slots, and the
+#   last candidate of a second queued point, under the accumulation task's assumptions
 [tasks]
-sums
-signs
+routing
+accumulation
+latency
 reach
 
 [options]
-sums: mode bmc
-sums: depth 56
-signs: mode bmc
-signs: depth 35
+routing: mode prove
+accumulation: mode prove
+accumulation: depth 20
+latency: mode prove
 reach: mode cover
-reach: depth 56
+reach: depth 60
 multiclock off
 
 [engines]
-sums: abc bmc3
-signs: abc bmc3
+routing: abc pdr
+accumulation: smtbmc bitwuzla
+latency: abc pdr
 reach: smtbmc bitwuzla
 
 [script]
-sums: read_slang --top pst_corr_formal -G SIGN_SAMPLES=0 pst_pkg.sv pst_corr_pe.sv pst_corr_row.sv pst_corr.sv pst_corr_formal.sv
-signs: read_slang --top pst_corr_formal -G SIGN_SAMPLES=1 pst_pkg.sv pst_corr_pe.sv pst_corr_row.sv pst_corr.sv pst_corr_formal.sv
-reach: read_slang --top pst_corr_formal -G SIGN_SAMPLES=0 pst_pkg.sv pst_corr_pe.sv pst_corr_row.sv pst_corr.sv pst_corr_formal.sv
-prep -top pst_corr_formal
+routing: read_slang --top pst_corr_formal -G PART=0 pst_pkg.sv pst_corr_pe.sv pst_corr_row.sv pst_corr.sv pst_corr_formal.sv
+accumulation: read_slang --top pst_corr_formal -G PART=1 pst_pkg.sv pst_corr_pe.sv pst_corr_row.sv pst_corr.sv pst_corr_formal.sv
+latency: read_slang --top pst_corr_formal -G PART=2 pst_pkg.sv pst_corr_pe.sv pst_corr_row.sv pst_corr.sv pst_corr_formal.sv
+reach: read_slang --top pst_corr_formal -G PART=1 pst_pkg.sv pst_corr_pe.sv pst_corr_row.sv pst_corr.sv pst_corr_formal.sv
+prep -flatten -top pst_corr_formal
+cutpoint w:*u_pe.product_s2
+opt_clean
 
 [files]
 ../../rtl/pst_pkg.sv
