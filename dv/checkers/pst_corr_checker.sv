@@ -275,9 +275,9 @@ module pst_corr_checker #(
             "pst_corr: PE row %0d column %0d product %0d, expected %0d x %0d",
             row,
             col,
-            $signed(pe_product[row][col]),
-            $signed($past(pe_kern[row][col], 2)),
-            $signed($past(pe_seg[row][col], 2))
+            int'($signed(pe_product[row][col])),
+            int'($signed($past(pe_kern[row][col], 2))),
+            int'($signed($past(pe_seg[row][col], 2)))
         );
     end
   end

@@ -119,7 +119,8 @@ module pst_corr_formal #(
   logic full_q;
   logic start_q;
   logic [DRAIN_W-1:0] left_q;
-  logic control_ok;
+  logic stages_ok;
+  logic handover_ok;
 
   // PE signals seen through the hierarchy
   logic [ARRAY_ROWS-1:0][ARRAY_COLS-1:0][SAMPLE_W-1:0] pe_kern;
@@ -289,7 +290,7 @@ module pst_corr_formal #(
     end
   end
 
-  // Positions of the tracked samples in their load words
+  // Tracked PE and tap
   assign track_candidate = int'(track_row) * ARRAY_COLS + int'(track_col);
 
   always_comb begin
@@ -319,42 +320,51 @@ module pst_corr_formal #(
     end
   end
 
-  // Control: every PE's stages follow the tap schedule, the capture comes K + 3 cycles after the
-  // last line's beat when the buffer is free (else as soon as it frees), the first drain beat
-  // follows the cycle in which the buffer is full and norm is ready, and the drain runs
-  // DRAIN_CYCLES cycles without a gap
+  // Stages: every PE's valids and restart follow the tap schedule
   always_comb begin
-    control_ok = 1'b1;
+    stages_ok = 1'b1;
     for (int row = 0; row < ARRAY_ROWS; row++) begin
       for (int col = 0; col < ARRAY_COLS; col++) begin
-        control_ok &= pe_valid_s0[row][col] == tap_valid_q;
-        control_ok &= pe_valid_s1[row][col] == valid_s1_q;
-        control_ok &= pe_valid_s2[row][col] == valid_s2_q;
-        control_ok &= pe_restart_s2[row][col] == restart_s2_q;
+        stages_ok &= pe_valid_s0[row][col] == tap_valid_q;
+        stages_ok &= pe_valid_s1[row][col] == valid_s1_q;
+        stages_ok &= pe_valid_s2[row][col] == valid_s2_q;
+        stages_ok &= pe_restart_s2[row][col] == restart_s2_q;
       end
-    end
-    control_ok &= corr_wstat_capture == (done_q && !full_q);
-    control_ok &= corr_norm_valid == (start_q || left_q != '0);
-    control_ok &= corr_wstat_shift == corr_norm_valid;
-    control_ok &= !(valid_s2_q && restart_s2_q && done_q && !corr_wstat_capture);
-    control_ok &= !(finish && done_q);
-    if (corr_norm_valid) begin
-      control_ok &= corr_norm_beat.first == start_q;
-      control_ok &= corr_norm_beat.last == (start_q ? DRAIN_CYCLES == 1 : left_q == DRAIN_W'(1));
     end
   end
 
-  // The accumulation part takes the control as proved by the other two
+  // Hand-over: the capture comes K + 3 cycles after the last line's beat when the buffer is free,
+  // else as soon as it frees, and never while the accumulators restart over a point not yet
+  // captured. The first drain beat follows the cycle in which the buffer is full and norm is
+  // ready, and the drain runs DRAIN_CYCLES cycles without a gap.
+  always_comb begin
+    handover_ok = 1'b1;
+    handover_ok &= corr_wstat_capture == (done_q && !full_q);
+    handover_ok &= !(valid_s2_q && restart_s2_q && done_q && !corr_wstat_capture);
+    handover_ok &= !(finish && done_q);
+    handover_ok &= corr_norm_valid == (start_q || left_q != '0);
+    handover_ok &= corr_wstat_shift == corr_norm_valid;
+    if (corr_norm_valid) begin
+      handover_ok &= corr_norm_beat.first == start_q;
+      handover_ok &= corr_norm_beat.last == (start_q ? DRAIN_CYCLES == 1 : left_q == DRAIN_W'(1));
+    end
+  end
+
+  // The routing part proves the stages and the latency part the hand-over, and the accumulation
+  // part takes both as given
   if (PART == PART_ACCUMULATION) begin : g_control_assumed
     always_comb begin
       if (rst_n) begin
-        assume (control_ok);
+        assume (stages_ok);
+        assume (handover_ok);
       end
     end
-  end else begin : g_control
+  end
+
+  if (PART == PART_LATENCY) begin : g_latency
     always_comb begin
       if (rst_n) begin
-        assert (control_ok);
+        assert (handover_ok);
       end
     end
   end
@@ -387,6 +397,9 @@ module pst_corr_formal #(
 
     // In the tracked tap the tracked PE multiplies kernel sample t by segment sample t + col
     always_comb begin
+      if (rst_n) begin
+        assert (stages_ok);
+      end
       if (rst_n && tap_valid_q && tap_q == track_tap) begin
         assert (pe_kern[track_row][track_col] == compute_kern_q);
         assert (pe_seg[track_row][track_col] == compute_seg_q);
