@@ -4,8 +4,10 @@
 // free dispatch decisions, a free slot position and a free norm ready. The harness keeps its own
 // tap schedule from the beats and checks the array against it in three parts, chosen by PART:
 // operand routing into the PEs, accumulation and drain of the products, and the fixed latencies
-// of capture and drain. The .sby cuts every PE's product register loose, so no part reasons about
-// a multiplier, and the unit test checks the multiplier through every operand pair.
+// of capture and drain. The accumulation part takes the stages and the hand-over as given, and the
+// other two parts prove them. The .sby cuts every PE's product register loose, so no part reasons
+// about a multiplier. pst_corr_pe_formal ties the product register to a free-running PE, and the
+// unit test runs that PE through every operand pair.
 //
 // The routing and accumulation parts track one PE, chosen by free constants, so each proof holds
 // for every PE without the harness keeping a copy of the whole array.
