@@ -41,6 +41,7 @@ report_cell_usage > $out_dir/cells.rpt
 report_checks -path_count 10 -digits 1 > $out_dir/paths.rpt
 report_checks -path_count 10 -format end -digits 1 > $out_dir/endpoints.rpt
 report_memories > $out_dir/memories.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
 write_netlist $out_dir/$top.v
 
 proc read_lines {file} {
@@ -50,11 +51,43 @@ proc read_lines {file} {
   return [lsearch -all -inline -not -regexp $lines {^#}]
 }
 
+# Slack by the estimate of the layout, from the notes FLOW-040 and FLOW-046 of this run
+# Make sends the run's messages to synth.log beside the reports, and no command returns these
+# figures, so they are read back from there. A note that is missing or not understood stops the run.
+proc layout_estimate {log} {
+  set handle [open $log]
+  set text [read $handle]
+  close $handle
+  if {![regexp -line {\[FLOW-040\] (.*)$} $text -> note]} {
+    error "$log: no FLOW-040 note, so there is no estimate of the layout"
+  }
+  if {[regexp {is missed by (\d+) ps} $note -> miss]} {
+    set slack [expr {-$miss}]
+  } elseif {[regexp {is met with (\d+) ps to spare} $note -> spare]} {
+    set slack $spare
+  } else {
+    error "$log: FLOW-040 not understood: $note"
+  }
+  set path ""
+  regexp -line {\[FLOW-046\] the latest path runs from (\S+) to (\S+?)[,;]? } $text -> from to
+  if {[info exists from]} {
+    set path "$from -> $to"
+  }
+  return [list $slack $path]
+}
+
 # Summary
+lassign [layout_estimate $out_dir/synth.log] estimate_slack estimate_path
 set summary [open $out_dir/summary.txt w]
 puts $summary "timing with an ideal clock and wires estimated by fan-out"
 puts $summary [format "worst negative slack %.1f ps" [expr {min([worst_slack -max], 0.0)}]]
 puts $summary [format "total negative slack %.1f ps" [total_negative_slack -max]]
+puts $summary ""
+puts $summary "timing by the estimate of the layout (wires, clock tree, port buffers), see estimate.rpt"
+puts $summary [format "worst slack %d ps" $estimate_slack]
+if {$estimate_path ne ""} {
+  puts $summary "latest path $estimate_path"
+}
 
 # Cells and area per unit, over all its instances
 # A module that is built once serves every instance, so the report lists it once.
