@@ -107,9 +107,12 @@ without a stall, four candidates per cycle. Each norm lane forms the exact numer
 and turns them into the NCC lane value: a Q2.20 number within 2^-19 of the exact NCC. We
 normalize the product of the energies by an even shift, so a power-of-two scaled window gives
 exactly the same lane value, take the inverse square root from a 1,536-entry table with one
-Newton step, and multiply by the normalized numerator. Every product wider than 16 by 16 is split
-across pipeline stages. The lane value is the block's NCC. The argmax, the tie rule, the threshold
-and the fit all use it, so the reference model reproduces the records bit for bit.
+Newton step, and multiply by the normalized numerator. Each product is reduced to two carry-save
+rows in one stage (``pst_product``), the rows are added in chunks of 18 bits in the next, and the
+chunks are joined in the stage after, so no stage holds a carry chain longer than a chunk. A
+candidate takes 22 cycles (``NORM_LATENCY``) through a lane. The lane value is the block's NCC.
+The argmax, the tie rule, the threshold and the fit all use it, so the reference model reproduces
+the records bit for bit.
 
 Peak and fit
 ------------

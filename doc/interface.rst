@@ -937,12 +937,13 @@ point (84 of 120 at full size).
      - peak
      - Record taken
 
-The norm lanes have a fixed latency of at most 16 cycles and never stall. ``norm_corr_ready`` is
-``peak_norm_ready`` masked while a point is inside the lanes. The peak unit raises
-``peak_norm_ready`` again at most 96 cycles after the first beat of a point reached it, not
-counting cycles in which ``peak_wdma_valid`` is high and ``wdma_peak_ready`` low, so the loop from
-one drain start to the next fits in the 120 cycles of a point. ``norm_corr_ready`` may follow
-``peak_norm_ready`` one cycle late. Lanes whose valid bit is low carry no defined lane value or
+The norm lanes have a fixed latency of 22 cycles (``NORM_LATENCY``) and never stall.
+``norm_corr_ready`` is ``peak_norm_ready`` masked while a point is inside the lanes. The peak unit
+raises ``peak_norm_ready`` again at most 96 cycles after the first beat of a point reached it, not
+counting cycles in which ``peak_wdma_valid`` is high and ``wdma_peak_ready`` low.
+``norm_corr_ready`` may follow ``peak_norm_ready`` one cycle late, and the next drain starts in the
+cycle after that, so the loop from one drain start to the next takes at most 22 + 96 + 1 + 1 = 120
+cycles and fits in the 120 cycles of a point. Lanes whose valid bit is low carry no defined lane value or
 Es-zero flag.
 
 Reduced sizes

@@ -1,26 +1,45 @@
-// Left-justifies a value by its leading-zero count, one power-of-two step per level
+// Leading-zero count of a value, found by a tree of blocks that double per level
 module pst_norm_normalize #(
     parameter int unsigned WIDTH   = 36,
     parameter int unsigned COUNT_W = 6
 ) (
     input  logic [  WIDTH-1:0] lane_normalize_value,
-    output logic [  WIDTH-1:0] normalize_lane_value,
     output logic [COUNT_W-1:0] normalize_lane_count
 );
 
-  logic [WIDTH-1:0] level_value[COUNT_W+1];
+  localparam int unsigned PADDED_W = 1 << COUNT_W;
 
-  assign level_value[0] = lane_normalize_value;
+  logic [PADDED_W-1:0] padded;
 
-  for (genvar level = 0; level < COUNT_W; level++) begin : g_level
-    localparam int unsigned STEP = 1 << (COUNT_W - 1 - level);
-    logic top_zero;
+  assign padded = {lane_normalize_value, (PADDED_W - WIDTH)'(0)};
 
-    assign top_zero = level_value[level][WIDTH-1-:STEP] == '0;
-    assign level_value[level+1] = top_zero ? level_value[level] << STEP : level_value[level];
-    assign normalize_lane_count[COUNT_W-1-level] = top_zero;
+  // Zero flag and leading zeros of each block, blocks doubling per level
+  for (genvar level = 0; level <= COUNT_W; level++) begin : g_level
+    localparam int unsigned BLOCKS = PADDED_W >> level;
+
+    // The zero flag of the whole value has no reader
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [BLOCKS-1:0] zero;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [BLOCKS-1:0][COUNT_W-1:0] count;
+
+    if (level == 0) begin : g_bit
+      assign zero  = ~padded;
+      assign count = '0;
+    end else begin : g_join
+      for (genvar block = 0; block < BLOCKS; block++) begin : g_block
+        logic high_zero;
+
+        assign high_zero = g_level[level-1].zero[2*block+1];
+        assign zero[block] = high_zero && g_level[level-1].zero[2*block];
+        assign count[block] = high_zero ?
+            g_level[level-1].count[2*block] | COUNT_W'(1 << (level - 1)) :
+            g_level[level-1].count[2*block+1];
+      end
+    end
   end
 
-  assign normalize_lane_value = level_value[COUNT_W];
+  // A zero value gives a count of all ones, as a serial normalization would
+  assign normalize_lane_count = g_level[COUNT_W].count[0];
 
 endmodule

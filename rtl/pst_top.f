@@ -2,6 +2,7 @@ rtl/pst_pkg.sv
 rtl/pst_reset_sync.sv
 rtl/pst_ram_sp.sv
 rtl/pst_fifo.sv
+rtl/pst_product.sv
 rtl/pst_rsqrt_table.sv
 rtl/pst_csr_queue.sv
 rtl/pst_csr.sv
@@ -18,6 +19,7 @@ rtl/pst_wstat_row.sv
 rtl/pst_wstat.sv
 rtl/pst_norm_energy.sv
 rtl/pst_norm_normalize.sv
+rtl/pst_norm_sum.sv
 rtl/pst_norm_lane.sv
 rtl/pst_norm.sv
 rtl/pst_peak_argmax.sv

@@ -18,10 +18,10 @@ module pst_norm_checker #(
     input pst_pkg::pst_lane_beat_t                          norm_peak_beat,
     input logic                                             peak_norm_ready,
     input logic                                             norm_csr_idle,
-    input logic                                             ek_valid_s3,
-    input logic                     [pst_pkg::ENERGY_W-1:0] ek_mantissa_s3,
-    input logic                     [                  5:0] ek_shift_s3,
-    input logic                                             ek_zero_s3
+    input logic                                             ek_valid_s5,
+    input logic                     [pst_pkg::ENERGY_W-1:0] ek_mantissa_s5,
+    input logic                     [                  5:0] ek_shift_s5,
+    input logic                                             ek_zero_s5
 );
 
   import pst_pkg::*;
@@ -75,11 +75,11 @@ module pst_norm_checker #(
 
   // Kernel energy, shared by the lanes
   a_kernel_energy :
-  assert property (@(posedge clk) disable iff (!rst_n) ek_valid_s3 |-> ek_zero_s3 == ($past(
-      ek_expected, 3
-  ) == 0) && (ek_zero_s3 || (longint'(ek_mantissa_s3 >> ek_shift_s3) == $past(
-      ek_expected, 3
-  ) && ek_mantissa_s3[ENERGY_W-1])));
+  assert property (@(posedge clk) disable iff (!rst_n) ek_valid_s5 |-> ek_zero_s5 == ($past(
+      ek_expected, 5
+  ) == 0) && (ek_zero_s5 || (longint'(ek_mantissa_s5 >> ek_shift_s5) == $past(
+      ek_expected, 5
+  ) && ek_mantissa_s5[ENERGY_W-1])));
 
   // Drain framing
   a_first_when_ready :
@@ -147,37 +147,37 @@ endmodule
 // Step-by-step check of one NCC lane against the lane value definition, on every candidate. Each
 // register of the lane is compared with the quantity it must hold, computed here from the lane's
 // registers some stages earlier, so a wrong carry is caught even where it rarely reaches the value.
-// A candidate takes 16 cycles through the lane, so some histories are longer than ten cycles
+// A candidate takes 22 cycles through the lane, so some histories are longer than ten cycles
 /* verilator lint_off TICKCOUNT */
 module pst_norm_lane_checker #(
     parameter int unsigned WINDOW_SIZE = 120
 ) (
     input logic                                    clk,
-    input logic        [                     15:0] norm_lane_enable,
+    input logic        [pst_pkg::NORM_LATENCY-1:0] norm_lane_enable,
     input logic signed [       pst_pkg::SKS_W-1:0] norm_lane_sks,
     input logic signed [       pst_pkg::SUM_W-1:0] norm_lane_ss,
     input logic        [pst_pkg::SQUARE_SUM_W-1:0] norm_lane_sss,
     input logic signed [       pst_pkg::SUM_W-1:0] norm_lane_sk,
-    input logic        [    pst_pkg::ENERGY_W-1:0] ek_mantissa_s3,
-    input logic        [                      5:0] ek_shift_s3,
-    input logic                                    ek_zero_s3,
-    input logic        [    pst_pkg::ENERGY_W-1:0] es_mantissa_s3,
-    input logic        [                      5:0] es_shift_s3,
-    input logic                                    es_zero_s3,
-    input logic signed [       pst_pkg::NUM_W-1:0] num_s2,
-    input logic        [       pst_pkg::NUM_W-2:0] magnitude_s3,
-    input logic                                    negative_s3,
-    input logic        [                     23:0] numerator_s4,
-    input logic        [                     31:0] scaled_s6,
-    input logic        [     pst_pkg::RSQRT_W-1:0] seed_s7,
-    input logic        [                     31:0] scaled_s7,
-    input logic        [                     32:0] t_s11,
-    input logic        [                     15:0] seed_low_s11,
-    input logic        [                     23:0] root_s13,
-    input logic        [                     23:0] numerator_s13,
-    input logic        [                     21:0] scale_s15,
-    input logic signed [      pst_pkg::LANE_W-1:0] lane_norm_value_s16,
-    input logic                                    lane_norm_es_zero_s16
+    input logic        [    pst_pkg::ENERGY_W-1:0] ek_mantissa_s5,
+    input logic        [                      5:0] ek_shift_s5,
+    input logic                                    ek_zero_s5,
+    input logic        [    pst_pkg::ENERGY_W-1:0] es_mantissa_s5,
+    input logic        [                      5:0] es_shift_s5,
+    input logic                                    es_zero_s5,
+    input logic signed [       pst_pkg::NUM_W-1:0] num_s4,
+    input logic signed [       pst_pkg::NUM_W-1:0] num_s5,
+    input logic        [       pst_pkg::NUM_W-2:0] magnitude_s6,
+    input logic        [                     23:0] numerator_s7,
+    input logic        [                     31:0] scaled_s8,
+    input logic        [     pst_pkg::RSQRT_W-1:0] seed_s9,
+    input logic        [                     31:0] scaled_s9,
+    input logic        [                     32:0] t_s15,
+    input logic        [     pst_pkg::RSQRT_W-1:0] seed_s15,
+    input logic        [                     23:0] root_s18,
+    input logic        [                     23:0] numerator_s18,
+    input logic        [                     21:0] scale,
+    input logic signed [      pst_pkg::LANE_W-1:0] lane_norm_value_s22,
+    input logic                                    lane_norm_es_zero_s22
 );
 
   import pst_pkg::*;
@@ -236,6 +236,7 @@ module pst_norm_lane_checker #(
   wide_t       ek;
   wide_t       es;
   wide_t       product;
+  wide_t       magnitude;
   logic        nonzero;
   wide_t       num_expected;
   wide_t       es_expected;
@@ -260,98 +261,105 @@ module pst_norm_lane_checker #(
                         - wide_t'(norm_lane_sk) * wide_t'(norm_lane_ss);
   assign es_expected = wide_t'(WINDOW_SIZE) * wide_t'(norm_lane_sss)
                        - wide_t'(norm_lane_ss) * wide_t'(norm_lane_ss);
-  assign ek = wide_t'(ek_mantissa_s3) >> ek_shift_s3;
-  assign es = wide_t'(es_mantissa_s3) >> es_shift_s3;
+  assign ek = wide_t'(ek_mantissa_s5) >> ek_shift_s5;
+  assign es = wide_t'(es_mantissa_s5) >> es_shift_s5;
   assign product = ek * es;
-  assign nonzero = !ek_zero_s3 && !es_zero_s3 && magnitude_s3 != '0;
-  assign numerator_expected = (wide_t'(magnitude_s3) << leading_zeros(
-      wide_t'(magnitude_s3), 37
+  assign magnitude = wide_t'(num_s5[NUM_W-1] ? -num_s5 : num_s5);
+  assign nonzero = !ek_zero_s5 && !es_zero_s5 && num_s5 != '0;
+  assign numerator_expected = (wide_t'(magnitude_s6) << leading_zeros(
+      wide_t'(magnitude_s6), 37
   )) >> 13;
   assign scaled_expected = (product << (2 * even_shift(product))) >> 40;
-  assign seed_expected = table_entry((wide_t'(scaled_s6) >> 21) - 512);
-  assign t_expected = (wide_t'(scaled_s7) * wide_t'(seed_s7) * wide_t'(seed_s7)) >> 32;
-  assign root_expected = ((wide_t'(seed_low_s11) + 65536) * ((wide_t'(3) << 32) - wide_t'(t_s11)))
-                         >> 26;
-  assign scale_expected = (wide_t'(numerator_s13) * wide_t'(root_s13)) >> 26;
-  assign lane_expected = lane_value(wide_t'(magnitude_s3), negative_s3, ek, es);
+  assign seed_expected = table_entry((wide_t'(scaled_s8) >> 21) - 512);
+  assign t_expected = (wide_t'(scaled_s9) * wide_t'(seed_s9) * wide_t'(seed_s9)) >> 32;
+  assign root_expected = wide_t'(seed_s15) * ((wide_t'(3) << 32) - wide_t'(t_s15)) >> 26;
+  assign scale_expected = (wide_t'(numerator_s18) * wide_t'(root_s18)) >> 26;
+  assign lane_expected = lane_value(magnitude, num_s5[NUM_W-1], ek, es);
 
   a_num :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[1]
-  ) |-> num_s2 == NUM_W'($past(
-      num_expected, 2
+      norm_lane_enable[3]
+  ) |-> num_s4 == NUM_W'($past(
+      num_expected, 4
   )));
 
   a_energy :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[2]
-  ) |-> es_zero_s3 == ($past(
-      es_expected, 3
-  ) == '0) && (es_zero_s3 || (es == $past(
-      es_expected, 3
-  ) && es_mantissa_s3[ENERGY_W-1])));
+      norm_lane_enable[4]
+  ) |-> es_zero_s5 == ($past(
+      es_expected, 5
+  ) == '0) && (es_zero_s5 || (es == $past(
+      es_expected, 5
+  ) && es_mantissa_s5[ENERGY_W-1])));
+
+  a_magnitude :
+  assert property (@(posedge clk) disable iff (!warm) $past(
+      norm_lane_enable[5]
+  ) |-> magnitude_s6 == 37'($past(
+      magnitude
+  )));
 
   a_numerator :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[3]
+      norm_lane_enable[6]
   ) && $past(
-      magnitude_s3
-  ) != '0 |-> numerator_s4 == 24'($past(
+      magnitude_s6
+  ) != '0 |-> numerator_s7 == 24'($past(
       numerator_expected
   )));
 
   a_normalized_product :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[5]
+      norm_lane_enable[7]
   ) && $past(
       nonzero, 3
-  ) |-> scaled_s6 == 32'($past(
+  ) |-> scaled_s8 == 32'($past(
       scaled_expected, 3
   )));
 
   a_seed :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[6]
+      norm_lane_enable[8]
   ) && $past(
       nonzero, 4
-  ) |-> seed_s7 == RSQRT_W'($past(
+  ) |-> seed_s9 == RSQRT_W'($past(
       seed_expected
-  )) && seed_s7[RSQRT_W-1]);
+  )) && seed_s9[RSQRT_W-1]);
 
   a_newton_t :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[10]
+      norm_lane_enable[14]
   ) && $past(
-      nonzero, 8
-  ) |-> t_s11 == 33'($past(
-      t_expected, 4
+      nonzero, 10
+  ) |-> t_s15 == 33'($past(
+      t_expected, 6
   )));
 
   a_newton_root :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[12]
+      norm_lane_enable[17]
   ) && $past(
-      nonzero, 10
-  ) |-> root_s13 == 24'($past(
-      root_expected, 2
+      nonzero, 13
+  ) |-> root_s18 == 24'($past(
+      root_expected, 3
   )));
 
   a_scale :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[14]
+      norm_lane_enable[19]
   ) && $past(
-      nonzero, 12
-  ) |-> scale_s15 == 22'($past(
+      nonzero, 15
+  ) |-> scale == 22'($past(
       scale_expected, 2
   )));
 
   a_lane_value :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[15]
-  ) |-> lane_norm_value_s16 == LANE_W'($past(
-      lane_expected, 13
-  )) && lane_norm_es_zero_s16 == $past(
-      es_zero_s3, 13
+      norm_lane_enable[21]
+  ) |-> lane_norm_value_s22 == LANE_W'($past(
+      lane_expected, 17
+  )) && lane_norm_es_zero_s22 == $past(
+      es_zero_s5, 17
   ));
 
 endmodule

@@ -1,7 +1,9 @@
 rtl/pst_pkg.sv
 rtl/pst_ram_sp.sv
 rtl/pst_rsqrt_table.sv
+rtl/pst_product.sv
 rtl/pst_norm_normalize.sv
+rtl/pst_norm_sum.sv
 rtl/pst_norm_energy.sv
 rtl/pst_norm_lane.sv
 rtl/pst_norm.sv
