@@ -2,7 +2,9 @@
 //
 // For each axis in turn we form D = 2 x c0 - cm - cp and F = cp - cm, then divide abs(F) x 2^14
 // by D for a 15-bit quotient and round it to 2^-10 sample. An edge axis or D = 0 skips the
-// divider and gives 0. The inputs must hold from the start pulse until the done pulse.
+// divider and gives 0. The inputs must hold from the start pulse until the done pulse. The axis is
+// selected, its differences c0 - cm and c0 - cp formed, then D and F, and then abs(F), one step
+// per cycle, so no cycle holds more than one carry chain.
 module pst_peak_fit
   import pst_pkg::LANE_W, pst_pkg::DISP_FRAC;
 #(
@@ -25,8 +27,11 @@ module pst_peak_fit
   localparam int unsigned QUOTIENT_W = FIT_FRAC + 1;
   localparam int unsigned ROUND_SHIFT = FIT_FRAC + 1 - DISP_FRAC;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     FIT_IDLE,
+    FIT_SELECT,
+    FIT_DIFFERENCE,
+    FIT_CURVE,
     FIT_SETUP,
     FIT_START,
     FIT_DIVIDE
@@ -35,8 +40,13 @@ module pst_peak_fit
   fit_state_e                   state_q;
   logic                         axis_q;
   logic                         done_q;
-  logic signed [   CURVE_W-1:0] curvature;
-  logic signed [   CURVE_W-1:0] slope;
+  logic signed [    LANE_W-1:0] center_q;
+  logic signed [    LANE_W-1:0] minus_q;
+  logic signed [    LANE_W-1:0] plus_q;
+  logic signed [   CURVE_W-1:0] rise_q;
+  logic signed [   CURVE_W-1:0] fall_q;
+  logic signed [   CURVE_W-1:0] curvature_q;
+  logic signed [   CURVE_W-1:0] slope_q;
   logic        [ DIVISOR_W-1:0] divisor_q;
   logic        [ DIVISOR_W-1:0] dividend_q;
   logic                         negative_q;
@@ -48,17 +58,35 @@ module pst_peak_fit
   logic signed [  OFFSET_W-1:0] offset_q         [2];
   logic signed [  OFFSET_W-1:0] offset_fitted;
 
-  // D and F of the current axis
-  assign curvature = (CURVE_W'(peak_fit_center) <<< 1) - CURVE_W'(peak_fit_minus[axis_q])
-                     - CURVE_W'(peak_fit_plus[axis_q]);
-  assign slope = CURVE_W'(peak_fit_plus[axis_q]) - CURVE_W'(peak_fit_minus[axis_q]);
+  // D and F of the current axis, as (c0 - cm) + (c0 - cp) and (c0 - cm) - (c0 - cp)
+  always_ff @(posedge clk) begin
+    if (state_q == FIT_SELECT) begin
+      center_q <= peak_fit_center;
+      minus_q  <= peak_fit_minus[axis_q];
+      plus_q   <= peak_fit_plus[axis_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == FIT_DIFFERENCE) begin
+      rise_q <= CURVE_W'(center_q) - CURVE_W'(minus_q);
+      fall_q <= CURVE_W'(center_q) - CURVE_W'(plus_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == FIT_CURVE) begin
+      curvature_q <= rise_q + fall_q;
+      slope_q     <= rise_q - fall_q;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (state_q == FIT_SETUP) begin
-      divisor_q  <= DIVISOR_W'(curvature);
-      dividend_q <= DIVISOR_W'(slope[CURVE_W-1] ? -slope : slope);
-      negative_q <= slope[CURVE_W-1];
-      skip_q     <= peak_fit_edge[axis_q] || curvature == '0;
+      divisor_q  <= DIVISOR_W'(curvature_q);
+      dividend_q <= DIVISOR_W'(slope_q[CURVE_W-1] ? -slope_q : slope_q);
+      negative_q <= slope_q[CURVE_W-1];
+      skip_q     <= peak_fit_edge[axis_q] || curvature_q == '0;
     end
   end
 
@@ -92,16 +120,25 @@ module pst_peak_fit
       unique case (state_q)
         FIT_IDLE: begin
           if (peak_fit_start) begin
-            state_q <= FIT_SETUP;
+            state_q <= FIT_SELECT;
             axis_q  <= 1'b0;
           end
+        end
+        FIT_SELECT: begin
+          state_q <= FIT_DIFFERENCE;
+        end
+        FIT_DIFFERENCE: begin
+          state_q <= FIT_CURVE;
+        end
+        FIT_CURVE: begin
+          state_q <= FIT_SETUP;
         end
         FIT_SETUP: begin
           state_q <= FIT_START;
         end
         FIT_START: begin
           if (skip_q) begin
-            state_q <= axis_q ? FIT_IDLE : FIT_SETUP;
+            state_q <= axis_q ? FIT_IDLE : FIT_SELECT;
             axis_q  <= 1'b1;
             done_q  <= axis_q;
           end else begin
@@ -110,7 +147,7 @@ module pst_peak_fit
         end
         FIT_DIVIDE: begin
           if (divider_done) begin
-            state_q <= axis_q ? FIT_IDLE : FIT_SETUP;
+            state_q <= axis_q ? FIT_IDLE : FIT_SELECT;
             axis_q  <= 1'b1;
             done_q  <= axis_q;
           end
