@@ -31,20 +31,23 @@ module pst_rdma_line
   localparam int unsigned LINE_BEATS_W = SAMPLES_W - 2;
   localparam logic [LINE_BEATS_W-1:0] BURST_BEATS = LINE_BEATS_W'(AXI_MAX_BURST_BEATS);
 
-  logic                    head_valid;
-  logic [     LINES_W-1:0] head_line;
-  logic                    head_pop;
-  logic                    queue_ready_unused;
+  logic                                        head_valid;
+  logic [      LINES_W-1:0]                    head_line;
+  logic                                        head_pop;
+  logic                                        queue_ready_unused;
 
-  logic                    calc_valid_s1;
-  logic [            23:0] offset_low_s1;
-  logic [            15:0] offset_high_s1;
-  logic                    calc_valid_s2;
-  logic [BLOCK_ADDR_W-1:0] offset_s2;
-  logic                    burst_valid_q;
-  logic [BLOCK_ADDR_W-1:0] burst_block_q;
-  logic [LINE_BEATS_W-1:0] beats_left_q;
-  logic                    last_burst;
+  logic                                        calc_valid_s1;
+  logic [              1:0][ BLOCK_ADDR_W-1:0] offset_row;
+  logic [              1:0][ BLOCK_ADDR_W-1:0] offset_row_s1;
+  logic [             16:0]                    offset_low;
+  logic                                        calc_valid_s2;
+  logic [             16:0]                    offset_low_s2;
+  logic [              1:0][BLOCK_ADDR_W-17:0] offset_high_s2;
+  logic [BLOCK_ADDR_W-17:0]                    offset_high;
+  logic                                        burst_valid_q;
+  logic [ BLOCK_ADDR_W-1:0]                    burst_block_q;
+  logic [ LINE_BEATS_W-1:0]                    beats_left_q;
+  logic                                        last_burst;
 
   pst_fifo #(
       .WIDTH(LINES_W),
@@ -65,7 +68,8 @@ module pst_rdma_line
   // One line in the address pipe or bursting at a time
   assign head_pop = head_valid && !calc_valid_s1 && !calc_valid_s2 && !burst_valid_q && !line_clear;
 
-  // Line offset in 256-byte blocks, split into two 8 x 16 products
+  // Line address in 256-byte blocks, base plus line x pitch, as two carry-save rows that the next
+  // step adds
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       calc_valid_s1 <= 1'b0;
@@ -76,18 +80,36 @@ module pst_rdma_line
     end
   end
 
+  pst_product #(
+      .WIDTH       (BLOCK_ADDR_W),
+      .MULTIPLIER_W(LINES_W),
+      .ADDENDS     (1)
+  ) u_offset_product (
+      .product_multiplicand(BLOCK_ADDR_W'(job_pitch_block)),
+      .product_multiplier  (head_line),
+      .product_addend      (job_base_block),
+      .product_rows        (offset_row)
+  );
+
   always_ff @(posedge clk) begin
     if (head_pop) begin
-      offset_low_s1  <= head_line * job_pitch_block[15:0];
-      offset_high_s1 <= head_line * job_pitch_block[23:16];
+      offset_row_s1 <= offset_row;
     end
   end
 
+  // The rows are added in halves with a registered carry, the lower half here and the upper one as
+  // the burst block is loaded, so that no carry chain is longer than a half
+  assign offset_low = 17'(offset_row_s1[0][15:0]) + 17'(offset_row_s1[1][15:0]);
+
   always_ff @(posedge clk) begin
     if (calc_valid_s1) begin
-      offset_s2 <= BLOCK_ADDR_W'(offset_low_s1) + {offset_high_s1, 16'd0};
+      offset_low_s2  <= offset_low;
+      offset_high_s2 <= {offset_row_s1[1][BLOCK_ADDR_W-1:16], offset_row_s1[0][BLOCK_ADDR_W-1:16]};
     end
   end
+
+  assign offset_high = offset_high_s2[0] + offset_high_s2[1]
+                       + (BLOCK_ADDR_W - 16)'(offset_low_s2[16]);
 
   // Burst walk along the line
   assign last_burst = (beats_left_q <= BURST_BEATS);
@@ -106,7 +128,7 @@ module pst_rdma_line
 
   always_ff @(posedge clk) begin
     if (calc_valid_s2) begin
-      burst_block_q <= job_base_block + offset_s2;
+      burst_block_q <= {offset_high, offset_low_s2[15:0]};
       beats_left_q  <= LINE_BEATS_W'(job_line_beats);
     end else if (arb_line_grant) begin
       burst_block_q <= burst_block_q + 1'b1;
