@@ -943,8 +943,8 @@ raises ``peak_norm_ready`` again at most 96 cycles after the first beat of a poi
 counting cycles in which ``peak_wdma_valid`` is high and ``wdma_peak_ready`` low.
 ``norm_corr_ready`` may follow ``peak_norm_ready`` one cycle late, and the next drain starts in the
 cycle after that, so the loop from one drain start to the next takes at most 22 + 96 + 1 + 1 = 120
-cycles and fits in the 120 cycles of a point. Lanes whose valid bit is low carry no defined lane value or
-Es-zero flag.
+cycles and fits in the 120 cycles of a point. Lanes whose valid bit is low carry no defined lane
+value or Es-zero flag.
 
 Reduced sizes
 -------------
