@@ -20,10 +20,10 @@ cover: depth 32
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -G ABORT=0 pst_pkg.sv pst_fifo.sv pst_rdma_line.sv pst_rdma.sv formal_rdma.sv --top formal_rdma
-abort: read_slang -G ABORT=1 pst_pkg.sv pst_fifo.sv pst_rdma_line.sv pst_rdma.sv formal_rdma.sv --top formal_rdma
-lines: read_slang -G ABORT=1 -G SAMPLES=256 pst_pkg.sv pst_fifo.sv pst_rdma_line.sv pst_rdma.sv formal_rdma.sv --top formal_rdma
-cover: read_slang -G ABORT=1 pst_pkg.sv pst_fifo.sv pst_rdma_line.sv pst_rdma.sv formal_rdma.sv --top formal_rdma
+prove: read_slang -G ABORT=0 pst_pkg.sv pst_fifo.sv pst_product.sv pst_rdma_line.sv pst_rdma.sv formal_rdma.sv --top formal_rdma
+abort: read_slang -G ABORT=1 pst_pkg.sv pst_fifo.sv pst_product.sv pst_rdma_line.sv pst_rdma.sv formal_rdma.sv --top formal_rdma
+lines: read_slang -G ABORT=1 -G SAMPLES=256 pst_pkg.sv pst_fifo.sv pst_product.sv pst_rdma_line.sv pst_rdma.sv formal_rdma.sv --top formal_rdma
+cover: read_slang -G ABORT=1 pst_pkg.sv pst_fifo.sv pst_product.sv pst_rdma_line.sv pst_rdma.sv formal_rdma.sv --top formal_rdma
 prep -flatten -top formal_rdma
 memory_map
 async2sync
@@ -33,6 +33,7 @@ opt_clean
 [files]
 ../../rtl/pst_pkg.sv
 ../../rtl/pst_fifo.sv
+../../rtl/pst_product.sv
 ../../rtl/pst_rdma_line.sv
 ../../rtl/pst_rdma.sv
 formal_rdma.sv
