@@ -130,8 +130,8 @@ module pst_tb_apb_driver
               ));
   endtask
 
-  // Stage the job, writing only fields that differ, then push
-  task automatic push_job(input pst_tb_job job, output bit refused, output bit ok);
+  // Stage the job, writing only fields that differ
+  task automatic stage_job(input pst_tb_job job, output bit ok);
     logic [31:0] value[8'h10:8'h38];
     logic [31:0] rdata;
     logic slverr;
@@ -157,10 +157,22 @@ module pst_tb_apb_driver
       staged[offset] = value[offset];
     end
     ok = epoch == caller_epoch;
-    if (!ok) return;
+  endtask
 
-    access (1, REG_PUSH, 32'h1, 4'hF, rdata, slverr, ok);
+  // A push takes any data and strobes
+  task automatic push(output bit refused, output bit ok, input logic [3:0] strobe = 4'hF,
+                      input logic [31:0] data = 32'h1);
+    logic [31:0] rdata;
+    logic slverr;
+    access (1, REG_PUSH, data, strobe, rdata, slverr, ok);
     refused = slverr;
+  endtask
+
+  task automatic push_job(input pst_tb_job job, output bit refused, output bit ok,
+                          input logic [3:0] strobe = 4'hF);
+    stage_job(job, ok);
+    if (!ok) return;
+    push(refused, ok, strobe);
   endtask
 
   task automatic pop_completion(output logic [31:0] entry);

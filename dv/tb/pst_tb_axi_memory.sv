@@ -89,6 +89,9 @@ module pst_tb_axi_memory
   int reads_accepted;
   int writes_accepted;
 
+  // Error response on the last block of a job, for its cover point
+  logic write_error_last;
+
   // Next values of the response channels, chosen by drive_responses()
   bit r_update;
   logic r_valid_next;
@@ -102,6 +105,7 @@ module pst_tb_axi_memory
   logic [1:0] b_resp_next;
 
   initial begin
+    write_error_last = 0;
     axi_arready = 0;
     axi_rvalid  = 0;
     axi_awready = 0;
@@ -278,6 +282,8 @@ module pst_tb_axi_memory
   function automatic void retire_response();
     pst_tb_burst burst = response_queue.pop_front();
     if (burst.error) begin
+      if (burst.address == burst.owner.out_base + BLOCK_BYTES * longint'(burst.owner.blocks - 1))
+        write_error_last = 1;
       werr_given = 1;
       scoreboard.error_given(burst.owner);
     end
@@ -294,8 +300,23 @@ module pst_tb_axi_memory
   // of records completes about every 2,000 cycles, and the limit keeps a job that has no more
   // blocks to write alive.
   function automatic bit read_error_waits();
+    if (config_h.werr_after_rerr)
+      return response_queue.size() == 0 && tb_cycle < rerr_due + RERR_WAIT_LIMIT;
     return config_h.awready_low_at_rerr && !(axi_awvalid && !axi_awready) &&
         tb_cycle < rerr_due + RERR_WAIT_LIMIT;
+  endfunction
+
+  // The write error waits until a read burst has beats left to give, so that the read error can
+  // follow it in a later cycle
+  function automatic bit write_error_waits();
+    return config_h.rerr_after_werr && response_ready() && response_queue[0].error &&
+        read_queue_0.size() + read_queue_1.size() == 0 &&
+        tb_cycle < response_queue[0].ready_cycle + RERR_WAIT_LIMIT;
+  endfunction
+
+  // Responses wait while the read error is due, so that the write error can follow it
+  function automatic bit responses_held();
+    return config_h.werr_after_rerr && rerr_due_valid && !rerr_given;
   endfunction
 
   // Choose the outputs of both response channels for the next cycle
@@ -347,6 +368,8 @@ module pst_tb_axi_memory
       r_last_next = 0;
       if (id >= 0) begin
         burst = read_head(id);
+        if (config_h.rerr_after_werr && werr_given && !rerr_given && burst.error_beat < 0)
+          burst.error_beat = burst.done;
         r_id_next = AXI_ID_W'(id);
         r_data_next = memory.read(burst.address + 16 * longint'(burst.done));
         r_resp_next = burst.error_beat == burst.done ? RESP_SLVERR : RESP_OKAY;
@@ -357,7 +380,10 @@ module pst_tb_axi_memory
 
     b_update = b_free;
     if (b_free) begin
-      b_valid_next = response_ready() && (pair_now || (!(same_cycle && response_queue[0].error) && !stall()));
+      b_valid_next = response_ready() && (pair_now || (!(same_cycle && response_queue[0].error) && !stall()))
+          && !write_error_waits() && !responses_held();
+      if (b_valid_next && config_h.werr_after_rerr && rerr_given && !werr_given)
+        response_queue[0].error = 1;
       b_id_next = b_valid_next ? AXI_ID_W'(response_queue[0].id) : '0;
       b_resp_next = b_valid_next && response_queue[0].error ? RESP_SLVERR : RESP_OKAY;
     end
@@ -388,6 +414,8 @@ module pst_tb_axi_memory
         void'($urandom(config_h.seed));
         seeded = 1;
       end
+
+      write_error_last = 0;
 
       // Handshakes of the cycle just ended
       if (axi_arvalid && axi_arready) accept_read();
@@ -445,7 +473,8 @@ module pst_tb_axi_memory
           )
         };
     end
-    if (config_h.rerr_werr_same_cycle && !(rerr_given && werr_given))
+    if ((config_h.rerr_werr_same_cycle || config_h.werr_after_rerr || config_h.rerr_after_werr) &&
+        !(rerr_given && werr_given))
       text = {
         text, $sformatf(", read error given %b, write error given %b", rerr_given, werr_given)
       };

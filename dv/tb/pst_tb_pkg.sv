@@ -85,6 +85,11 @@ package pst_tb_pkg;
     bit irq_check;
     bit pop_at_end;
     bit random_init;
+    bit irq_sweep;
+    bit push_at_start;
+    bit werr_after_rerr;
+    bit rerr_after_werr;
+    bit pop_spam;
 
     function void load(string path);
       int fd;
@@ -128,6 +133,11 @@ package pst_tb_pkg;
           "irq_check": irq_check = value != 0;
           "pop_at_end": pop_at_end = value != 0;
           "random_init": random_init = value != 0;
+          "irq_sweep": irq_sweep = value != 0;
+          "push_at_start": push_at_start = value != 0;
+          "werr_after_rerr": werr_after_rerr = value != 0;
+          "rerr_after_werr": rerr_after_werr = value != 0;
+          "pop_spam": pop_spam = value != 0;
           default: tb_fail($sformatf("tb.cfg: unknown key '%s'", key));
         endcase
       end

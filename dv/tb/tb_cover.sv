@@ -9,6 +9,8 @@ module tb_cover #(
     input logic                                apb_penable,
     input logic                                apb_pwrite,
     input logic                 [         7:0] apb_paddr,
+    input logic                 [        31:0] apb_pwdata,
+    input logic                 [         3:0] apb_pstrb,
     input logic                 [        31:0] apb_prdata,
     input logic                                apb_pready,
     input logic                                apb_pslverr,
@@ -37,7 +39,9 @@ module tb_cover #(
     input logic                                csr_unit_start,
     input logic                 [         1:0] peak_wdma_valid,
     input logic                 [         1:0] wdma_peak_ready,
-    input pst_pkg::pst_record_t                peak_wdma_record[2]
+    input pst_pkg::pst_record_t                peak_wdma_record[2],
+    // Testbench state
+    input logic                                tb_write_error_last
 );
 
   localparam logic [3:0] QUEUE_FULL = 4'd8;
@@ -55,7 +59,19 @@ module tb_cover #(
   logic write_beat;
   logic write_error;
   logic completion_read;
+  logic apb_setup;
+  logic apb_done;
+  logic push_setup;
+  logic push_done;
+  logic completion_setup;
+  logic irq_status_write;
+  logic irq_enable_write;
+  logic irq_status_read;
+  logic unmapped;
+  logic read_error_seen;
+  logic write_error_seen;
   int reads_outstanding;
+  int writes_outstanding;
   record_flags_t write_flags;
 
   assign read_beat = axi_rvalid && axi_rready;
@@ -63,11 +79,40 @@ module tb_cover #(
   assign write_beat = axi_wvalid && axi_wready;
   assign write_error = axi_bvalid && axi_bready && axi_bresp != 2'b00;
   assign completion_read = apb_psel && apb_penable && apb_pready && !apb_pwrite && apb_paddr[7:2] == 6'h11;
+  assign apb_setup = apb_psel && !apb_penable;
+  assign apb_done = apb_psel && apb_penable && apb_pready;
+  assign push_setup = apb_setup && apb_pwrite && apb_paddr[7:2] == 6'h10;
+  assign push_done = apb_done && apb_pwrite && apb_paddr[7:2] == 6'h10;
+  assign completion_setup = apb_setup && !apb_pwrite && apb_paddr[7:2] == 6'h11;
+  assign irq_status_write = apb_done && apb_pwrite && apb_paddr[7:2] == 6'h15;
+  assign irq_status_read = apb_done && !apb_pwrite && apb_paddr[7:2] == 6'h15;
+  assign irq_enable_write = apb_done && apb_pwrite && apb_paddr[7:2] == 6'h16;
+  assign unmapped = apb_paddr[7:2] inside {6'h02, 6'h03, 6'h0F, [6'h17 : 6'h3F]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) reads_outstanding <= 0;
     else
       reads_outstanding <= reads_outstanding + int'(axi_arvalid && axi_arready) - int'(read_beat && axi_rlast);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) writes_outstanding <= 0;
+    else
+      writes_outstanding <= writes_outstanding + int'(axi_awvalid && axi_awready) - int'(axi_bvalid && axi_bready);
+  end
+
+  // Errors seen since the job started
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_error_seen  <= 0;
+      write_error_seen <= 0;
+    end else if (csr_unit_start) begin
+      read_error_seen  <= 0;
+      write_error_seen <= 0;
+    end else begin
+      if (read_error) read_error_seen <= 1;
+      if (write_error) write_error_seen <= 1;
+    end
   end
 
   // Edge and energy flags of a written record
@@ -99,8 +144,14 @@ module tb_cover #(
   cover property (@(posedge clk) disable iff (!rst_n) reads_outstanding == 8);
   c_ar_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) axi_arvalid && !axi_arready);
+  c_r_gap_in_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) read_beat && !axi_rlast ##1 !axi_rvalid);
 
   // Write channels
+  c_aw_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) axi_awvalid && !axi_awready);
+  c_w_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) axi_wvalid && !axi_wready);
   c_w_before_aw_handshake :
   cover property (@(posedge clk) disable iff (!rst_n)
       axi_wvalid && axi_wready && axi_awvalid && !axi_awready);
@@ -123,6 +174,12 @@ module tb_cover #(
   cover property (@(posedge clk) disable iff (!rst_n) read_error && write_error);
   c_read_error_aw_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) read_error && axi_awvalid && !axi_awready);
+  c_write_error_after_read_error :
+  cover property (@(posedge clk) disable iff (!rst_n) write_error && read_error_seen && !read_error);
+  c_read_error_after_write_error :
+  cover property (@(posedge clk) disable iff (!rst_n) read_error && write_error_seen && !write_error);
+  c_write_error_last_block :
+  cover property (@(posedge clk) disable iff (!rst_n) tb_write_error_last);
 
   // APB, irq and reset
   c_push_refused :
@@ -135,14 +192,44 @@ module tb_cover #(
   cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
   c_reset_with_reads :
   cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(reads_outstanding) != 0);
+  c_reset_with_writes :
+  cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(writes_outstanding) != 0);
   c_reset_mid_job :
   cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(csr_busy));
   c_access_in_reset_release :
   cover property (@(posedge clk) $rose(rst_n) && apb_psel);
 
+  // Registers
+  c_unmapped_access :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_done && unmapped);
+  c_status_busy_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_done && !apb_pwrite && apb_paddr[7:2] == 6'h13 && apb_prdata[0]);
+
+  // Interrupt
+  c_irq_masked :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_status_read && apb_prdata[2:0] != 0 && !irq);
+  c_irq_rise_on_enable :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_enable_write ##1 $rose(irq));
+  c_irq_fall_on_w1c :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_status_write ##1 $fell(irq));
+  c_irq_fall_on_pop :
+  cover property (@(posedge clk) disable iff (!rst_n) completion_read ##1 $fell(irq));
+  c_w1c_strobe_gated :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      irq_status_write && !apb_pstrb[0] && apb_pwdata[2:1] != 0 && irq);
+
   // Queues
+  c_push_strobe_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) push_done && apb_pstrb == 0 && !apb_pslverr);
+  c_push_refused_at_start :
+  cover property (@(posedge clk) disable iff (!rst_n) push_setup && csr_unit_start ##1 apb_pslverr);
+  c_completion_post_on_empty_pop :
+  cover property (@(posedge clk) disable iff (!rst_n) completion_setup && csr_done_level == 0 ##1 csr_done_level == 1);
   c_push_to_full_queue :
   cover property (@(posedge clk) disable iff (!rst_n) csr_push_take && csr_job_level == QUEUE_FULL);
+  c_back_to_back_start :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(csr_busy) ##[0:3] csr_unit_start);
   c_start_blocked_by_completions :
   cover property (@(posedge clk) disable iff (!rst_n)
       csr_done_level == QUEUE_FULL && csr_job_level != 0 && !csr_busy);
@@ -158,6 +245,9 @@ module tb_cover #(
   cover property (@(posedge clk) disable iff (!rst_n) write_beat && write_flags.lateral_minus);
   c_zero_energy :
   cover property (@(posedge clk) disable iff (!rst_n) write_beat && write_flags.zero_energy);
+  c_ncc_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      write_beat && (axi_wdata[47:32] == 16'h7FFF || axi_wstrb[8] && axi_wdata[111:96] == 16'h7FFF));
 
   // Record hand-over order of the two arrays
   // A record whose index is above the count handed over so far overtakes an earlier point, which

@@ -73,6 +73,7 @@ module tb_top;
   string pusher_state = "idle";
   bit reset_done;
   bit era_started;
+  bit irq_masked_watch;
 
   // Assertions stay off until one rising edge in reset has cleared the random start state. The
   // internal reset can start low without an edge, and its flops then clear only on that edge.
@@ -198,6 +199,8 @@ module tb_top;
       .apb_penable     (apb_penable),
       .apb_pwrite      (apb_pwrite),
       .apb_paddr       (apb_paddr),
+      .apb_pwdata      (apb_pwdata),
+      .apb_pstrb       (apb_pstrb),
       .apb_prdata      (apb_prdata),
       .apb_pready      (apb_pready),
       .apb_pslverr     (apb_pslverr),
@@ -225,7 +228,8 @@ module tb_top;
       .csr_unit_start  (u_dut.csr_unit_start),
       .peak_wdma_valid (u_dut.peak_wdma_valid),
       .wdma_peak_ready (u_dut.wdma_peak_ready),
-      .peak_wdma_record(u_dut.peak_wdma_record)
+      .peak_wdma_record(u_dut.peak_wdma_record),
+      .tb_write_error_last(u_memory.write_error_last)
   );
 
   // Cycle count and watchdog
@@ -566,10 +570,32 @@ module tb_top;
     end
   endtask
 
+  // Back-to-back pops, so that some completions are posted in the cycle of a pop. The pusher gets
+  // the bus every other access while it still has jobs.
+  task automatic collect_spam(input int unsigned era_epoch);
+    logic [31:0] entry;
+
+    while (u_apb.epoch == era_epoch && !(pushing_done && popped == accepted)) begin
+      u_apb.pop_completion(entry);
+      if (u_apb.epoch != era_epoch) return;
+      if (entry[31]) begin
+        void'(scoreboard.completion(entry, tb_cycle));
+        popped++;
+      end else if (entry != 0) begin
+        tb_fail($sformatf("COMPLETION read %08h without the valid bit, expected zero", entry));
+      end
+      if (!pushing_done) repeat (2) @(posedge clk);
+    end
+  endtask
+
   task automatic collector(input int unsigned era_epoch);
     int waited;
     longint unsigned seen_cycle;
 
+    if (config_h.pop_spam) begin
+      collect_spam(era_epoch);
+      return;
+    end
     if (config_h.pop_at_end) hold_completions(era_epoch);
     forever begin
       if (u_apb.epoch != era_epoch || pushing_done && popped == accepted) return;
@@ -596,6 +622,223 @@ module tb_top;
       pusher(phase, era_epoch);
       collector(era_epoch);
     join
+  endtask
+
+  task automatic push_expect(input pst_tb_job job, input logic [3:0] strobe = 4'hF);
+    bit refused;
+    bit ok;
+
+    u_apb.push_job(job, refused, ok, strobe);
+    if (!ok) tb_fail($sformatf("%s: push cut short by a reset", job.name()));
+    if (refused != (job.status == STATUS_REFUSED))
+      tb_fail($sformatf(
+              "%s: push %s, expected it %s",
+              job.name(),
+              refused ? "refused with PSLVERR" : "accepted",
+              job.status == STATUS_REFUSED ? "refused" : "accepted"
+              ));
+    if (!refused) begin
+      scoreboard.job_pushed(job);
+      accepted++;
+    end
+  endtask
+
+  task automatic wait_for_levels(input logic [31:0] expected, input string what);
+    logic [31:0] levels;
+    forever begin
+      u_apb.read(REG_LEVELS, levels);
+      if (levels == expected) return;
+      repeat (POLL_CYCLES) @(posedge clk);
+    end
+  endtask
+
+  // The head job of a full queue starts one cycle after a pop frees the completion queue, so its
+  // start pulse falls in the setup cycle of the next access. A push there still sees 8 jobs.
+  task automatic run_push_at_start();
+    int unsigned era_epoch = u_apb.epoch;
+    logic [31:0] entry;
+    bit refused;
+    bit ok;
+
+    if (scoreboard.jobs.size() != 2 * QUEUE_DEPTH + 2 ||
+        scoreboard.jobs[2*QUEUE_DEPTH].status != STATUS_REFUSED ||
+        scoreboard.jobs[2*QUEUE_DEPTH+1].status == STATUS_REFUSED)
+      tb_fail("push_at_start: the case must list 16 jobs, then a refused push and its retry");
+    accepted = 0;
+    popped = 0;
+    pushing_done = 0;
+    era_started = 1;
+
+    pusher_state = "filling the completion queue";
+    for (int i = 0; i < QUEUE_DEPTH; i++) push_expect(scoreboard.jobs[i]);
+    wait_for_levels(32'h0000_0800, "LEVELS with 8 completions");
+    pusher_state = "filling the job queue";
+    for (int i = QUEUE_DEPTH; i < 2 * QUEUE_DEPTH; i++) push_expect(scoreboard.jobs[i]);
+    u_apb.read_expect(REG_LEVELS, 32'h0000_0808, "LEVELS with both queues full");
+    u_apb.read_expect(REG_STATUS, '0, "STATUS busy with both queues full", 32'h1);
+
+    pusher_state = "pushing in the start cycle";
+    u_apb.stage_job(scoreboard.jobs[2*QUEUE_DEPTH], ok);
+    u_apb.pop_completion(entry);
+    void'(scoreboard.completion(entry, tb_cycle));
+    popped++;
+    u_apb.push(refused, ok);
+    if (!refused)
+      tb_fail("push in the cycle the head job leaves a full queue: accepted, expected refused");
+    if (config_h.irq_check) check_sticky_irq(IRQ_REFUSED, "the push in the start cycle");
+    u_apb.read_expect(REG_LEVELS, 32'h0000_0707, "LEVELS after the refused push");
+    push_expect(scoreboard.jobs[2*QUEUE_DEPTH+1]);
+    pusher_state = "done";
+    pushing_done = 1;
+    collector(era_epoch);
+  endtask
+
+  // Masked causes never raise irq
+  always @(negedge clk)
+    if (irq_masked_watch && irq !== 1'b0)
+      tb_fail($sformatf("irq %b while IRQ_ENABLE is zero", irq));
+
+  task automatic irq_expect(input logic expected, input string what);
+    if (irq !== expected) tb_fail($sformatf("irq %b %s, expected %b", irq, what, expected));
+  endtask
+
+  task automatic irq_status_expect(input logic [2:0] expected, input string what);
+    logic [31:0] status;
+    read_irq_status(status);
+    if (status !== 32'(expected))
+      tb_fail($sformatf("IRQ_STATUS %08h %s, expected %08h", status, what, 32'(expected)));
+  endtask
+
+  // irq keeps the old causes and enables in the access cycle and follows the write one cycle later
+  task automatic write_irq_checked(input logic [7:0] address, input logic [31:0] data,
+                                   input logic [3:0] strobe, input logic [2:0] status_before,
+                                   input logic [2:0] status_after, input string what);
+    logic [2:0] enable_before = irq_enable;
+
+    if (address == REG_IRQ_ENABLE && strobe[0]) irq_enable = data[2:0];
+    u_apb.write(address, data, strobe);
+    irq_expect(|(status_before & enable_before), {"in the access cycle of ", what});
+    @(negedge clk);
+    irq_expect(|(status_after & irq_enable), {"in the cycle after ", what});
+    irq_status_expect(status_after, {"after ", what});
+    u_apb.read_expect(REG_IRQ_ENABLE, 32'(irq_enable), {"IRQ_ENABLE after ", what});
+  endtask
+
+  task automatic check_staging(input string what);
+    for (int offset = REG_REF_BASE_LO; offset <= REG_TAG; offset += 4)
+      u_apb.read_expect(8'(offset), u_apb.staged[offset], $sformatf(
+                        "staging register %02h %s", offset, what));
+  endtask
+
+  function automatic bit mapped(input logic [7:0] address);
+    return address <= REG_CONFIG || address >= REG_REF_BASE_LO && address <= REG_TAG ||
+        address >= REG_PUSH && address <= REG_IRQ_ENABLE;
+  endfunction
+
+  // Causes, enables, strobes and clears of the interrupt, with the block idle so that nothing but
+  // the accesses changes IRQ_STATUS
+  task automatic run_irq_sweep();
+    logic [7:0] read_only[6] = '{REG_ID, REG_CONFIG, REG_LEVELS, REG_STATUS, REG_RECORDS,
+                                 REG_COMPLETION};
+    logic [2:0] status = 3'b000;
+    logic [31:0] levels;
+    logic [31:0] state;
+    logic [31:0] records;
+    logic [31:0] entry;
+    bit refused;
+    bit ok;
+
+    accepted = 0;
+    popped = 0;
+    pushing_done = 0;
+    era_started = 1;
+    write_irq_checked(REG_IRQ_ENABLE, '0, 4'hF, status, status, "IRQ_ENABLE of zero");
+    irq_masked_watch = 1;
+
+    // Jobs, each push with other strobes
+    pusher_state = "pushing";
+    foreach (scoreboard.jobs[i]) begin
+      push_expect(scoreboard.jobs[i], 4'(i));
+      if (scoreboard.jobs[i].status == STATUS_REFUSED) status[IRQ_REFUSED] = 1;
+      else if (scoreboard.jobs[i].status != STATUS_DONE) status[IRQ_ABORTED] = 1;
+      check_staging("after a push");
+    end
+    pusher_state = "done";
+    pushing_done = 1;
+    if (accepted == 0 || accepted > QUEUE_DEPTH || !status[IRQ_REFUSED] || !status[IRQ_ABORTED])
+      tb_fail("irq_sweep: the case must have 1 to 8 jobs that run, one aborted, and a refused push");
+    wait_for_levels(32'(accepted) << 8, "LEVELS with every job completed");
+    status[IRQ_COMPLETION] = 1;
+    irq_status_expect(status, "with every job completed");
+    u_apb.read(REG_LEVELS, levels);
+    u_apb.read(REG_STATUS, state);
+    u_apb.read(REG_RECORDS, records);
+
+    // Writes to read-only and unmapped addresses change nothing
+    foreach (read_only[i]) begin
+      u_apb.write(read_only[i], '1);
+      u_apb.write(read_only[i], '0);
+    end
+    u_apb.read_expect(REG_PUSH, '0, "PUSH");
+    for (int address = 0; address < 256; address += 4) begin
+      if (mapped(8'(address))) continue;
+      u_apb.write(8'(address), '1);
+      u_apb.read_expect(8'(address), '0, $sformatf("unmapped %02h", address));
+    end
+    u_apb.read_expect(REG_LEVELS, levels, "LEVELS after writes to read-only and unmapped addresses");
+    u_apb.read_expect(REG_STATUS, state, "STATUS after writes to read-only and unmapped addresses");
+    u_apb.read_expect(REG_RECORDS, records, "RECORDS after writes to read-only and unmapped addresses");
+    u_apb.read_expect(REG_ID, ID_VALUE, "ID after writes");
+    u_apb.read_expect(REG_CONFIG, CONFIG_VALUE, "CONFIG after writes");
+    check_staging("after writes to read-only and unmapped addresses");
+    irq_status_expect(status, "after writes to read-only and unmapped addresses");
+    irq_masked_watch = 0;
+
+    // Each enable alone and together
+    for (int enable = 1; enable < 8; enable++)
+      write_irq_checked(REG_IRQ_ENABLE, 32'(enable), 4'hF, status, status, $sformatf(
+                        "IRQ_ENABLE %03b", enable));
+    write_irq_checked(REG_IRQ_ENABLE, '0, 4'h0, status, status, "IRQ_ENABLE of zero with PSTRB 0");
+
+    // Clears that must not clear
+    write_irq_checked(REG_IRQ_STATUS, 32'h7, 4'b1110, status, status, "W1C of ones with PSTRB[0] low");
+    write_irq_checked(REG_IRQ_STATUS, 32'h1, 4'hF, status, status, "W1C of the completion bit");
+    write_irq_checked(REG_IRQ_STATUS, 32'h0, 4'hF, status, status, "IRQ_STATUS write of zero");
+
+    // Each sticky cause with only its own enable, cleared by its own bit
+    for (int cause = IRQ_ABORTED; cause <= IRQ_REFUSED; cause++) begin
+      write_irq_checked(REG_IRQ_ENABLE, 32'(1) << cause, 4'hF, status, status, $sformatf(
+                        "IRQ_ENABLE of cause %0d alone", cause));
+      write_irq_checked(REG_IRQ_STATUS, 32'hFFFF_FFF8 | 32'(1) << cause, 4'b0001, status,
+                        status & ~(3'(1) << cause), $sformatf("W1C of cause %0d", cause));
+      status[cause] = 0;
+    end
+
+    // Completion pending holds until the last pop
+    write_irq_checked(REG_IRQ_ENABLE, 32'h1, 4'hF, status, status, "IRQ_ENABLE of completions");
+    for (int i = 0; i < accepted; i++) begin
+      u_apb.pop_completion(entry);
+      void'(scoreboard.completion(entry, tb_cycle));
+      popped++;
+      @(negedge clk);
+      irq_expect(popped < accepted, $sformatf("after %0d of %0d completions were popped", popped,
+                                              accepted));
+    end
+    status[IRQ_COMPLETION] = 0;
+    irq_status_expect(status, "with the completion queue empty");
+
+    // A refused push while idle leaves the queue alone and raises irq one cycle later
+    write_irq_checked(REG_IRQ_ENABLE, 32'h4, 4'hF, status, status, "IRQ_ENABLE of refusals");
+    u_apb.write(REG_LINES, '0);
+    u_apb.staged[REG_LINES] = '0;
+    u_apb.push(refused, ok, 4'h0, '0);
+    if (!refused) tb_fail("push with L = 0: accepted, expected refused");
+    irq_expect(0, "in the access cycle of a refused push");
+    @(negedge clk);
+    irq_expect(1, "in the cycle after a refused push");
+    u_apb.read_expect(REG_LEVELS, '0, "LEVELS after a refused push while idle");
+    status[IRQ_REFUSED] = 1;
+    write_irq_checked(REG_IRQ_STATUS, 32'h4, 4'hF, status, 3'b000, "W1C of the refusal");
   endtask
 
   task automatic reset_process();
@@ -667,7 +910,9 @@ module tb_top;
       join_none
     end
 
-    run_era(0);
+    if (config_h.irq_sweep) run_irq_sweep();
+    else if (config_h.push_at_start) run_push_at_start();
+    else run_era(0);
     if (config_h.reset_enable) begin
       wait (reset_done);
       @(posedge clk);
@@ -675,6 +920,13 @@ module tb_top;
     end
 
     final_check();
+    if ((config_h.werr_after_rerr || config_h.rerr_after_werr) &&
+        !(u_memory.rerr_given && u_memory.werr_given))
+      tb_fail($sformatf(
+              "second error never given: read error %b, write error %b",
+              u_memory.rerr_given,
+              u_memory.werr_given
+              ));
     scoreboard.final_check();
     scoreboard.write_figures({dir, "/figures.txt"});
     $display("PASS %s", case_name);
