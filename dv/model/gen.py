@@ -20,7 +20,7 @@ STATUS_TOKENS = {0: "0", 1: "1", 2: "2", "refused": "refused", "reset": "reset"}
 
 PAIR_KEYS = {"lines", "samples", "kind", "field", "axial", "lateral", "noise", "scale", "range",
              "sigma", "shift", "ref", "search", "plants", "patches", "upper_bits", "pitch",
-             "rms"}
+             "rms", "levels"}
 JOB_KEYS = {"pair", "threshold", "tag", "status", "queue_full", "after_reset", "lines",
             "samples", "pitch", "ref_base", "search_base", "out_base", "misalign"}
 CASE_KEYS = {"seed", "memory_base", "pairs", "jobs", "read_error", "write_error", "tb", "checks",
@@ -76,7 +76,8 @@ def field(rng, spec, lines, samples):
     if kind == "random":
         return uniform(rng, spec, (lines, samples))
     if kind == "binary":
-        return rng.choice(np.array([SAMPLE_MAX, SAMPLE_MIN]), (lines, samples))
+        levels = spec.get("levels", [SAMPLE_MAX, SAMPLE_MIN])
+        return rng.choice(np.array(levels, np.int64), (lines, samples))
     if kind == "smooth":
         sigma_lines, sigma_samples = spec.get("sigma", [1.0, 4.0])
         return synthetic().smooth_field(rng, lines, samples, sigma_lines, sigma_samples,
