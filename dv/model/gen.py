@@ -14,13 +14,15 @@ import pst_model as model  # noqa: E402
 SAMPLE_MIN = -2048
 SAMPLE_MAX = 2047
 FRAME_ALIGN = 4096
+# Guard lines and line tails get at most this many junk words, so that huge pitches stay sparse
+JUNK_WORDS_MAX = 2048
 OUT_ALIGN = 256
 DEFAULT_MEMORY_BASE = 0x10_0000
 STATUS_TOKENS = {0: "0", 1: "1", 2: "2", "refused": "refused", "reset": "reset"}
 
 PAIR_KEYS = {"lines", "samples", "kind", "field", "axial", "lateral", "noise", "scale", "range",
              "sigma", "shift", "ref", "search", "plants", "patches", "upper_bits", "pitch",
-             "rms", "levels"}
+             "rms", "levels", "at"}
 JOB_KEYS = {"pair", "threshold", "tag", "status", "queue_full", "after_reset", "lines",
             "samples", "pitch", "ref_base", "search_base", "out_base", "misalign"}
 CASE_KEYS = {"seed", "memory_base", "pairs", "jobs", "read_error", "write_error", "tb", "checks",
@@ -235,12 +237,13 @@ class Memory:
             raise CaseError(f"unknown upper_bits {upper_bits}")
 
         # Guard lines and line tails hold junk that must never reach a record
-        self.junk(base - pitch, pitch // 2)
-        self.junk(base + lines * pitch, pitch // 2)
+        self.junk(base - pitch, min(pitch // 2, JUNK_WORDS_MAX))
+        self.junk(base + lines * pitch, min(pitch // 2, JUNK_WORDS_MAX))
         for line in range(lines):
             self.put_line(base + line * pitch, words[line])
             if pitch > 2 * samples:
-                self.junk(base + line * pitch + 2 * samples, (pitch - 2 * samples) // 2)
+                self.junk(base + line * pitch + 2 * samples,
+                          min((pitch - 2 * samples) // 2, JUNK_WORDS_MAX))
         self.cursor += FRAME_ALIGN
         return base
 
@@ -298,7 +301,9 @@ def build(case, out):
     for name, spec in case.get("pairs", {}).items():
         ref, search = build_pair(rng, spec)
         samples = ref.shape[1]
-        pitch = int(spec.get("pitch", -(-2 * samples // 256) * 256))
+        pitch = parse_int(spec.get("pitch", -(-2 * samples // 256) * 256))
+        if "at" in spec:
+            memory.cursor = parse_int(spec["at"])
         upper = spec.get("upper_bits", "sign")
         pairs[name] = {
             "ref": ref, "search": search, "pitch": pitch,
