@@ -69,62 +69,183 @@ checks the following:
 * every record of a job with status 0 is written exactly once with the model's value, nothing is
   written outside the output ranges, and an odd record count leaves only the upper half of the
   last beat unwritten;
-* at each completion no read burst or write response of the job is outstanding.
+* at each completion no read burst or write response of the job is outstanding;
+* after an error response no read or write address is offered for the first time more than two
+  cycles later, until ``csr_unit_start`` of the next job;
+* ``axi_awvalid`` is low in the cycle after each write address handshake.
 
 Features and checks
 -------------------
 
+Every item of the test plan has a case that checks it and a cover point that shows the case
+reached it. The cover points are defined in ``dv/tb/tb_cover.sv`` (see below). Where an item is a
+figure rather than an event, the check script's figure stands in for the cover point.
+
 .. list-table::
    :header-rows: 1
+   :widths: 16 34 24 26
 
    * - Feature
      - Check
      - Cases
+     - Cover points
    * - Records, NCC, fit, flags
      - Scoreboard against ``expected.txt``, accuracy figures in the check script
      - ``small_*``, ``corner_*``, ``accuracy``, ``speckle_shifts``
+     - ``c_edge_axial_plus``, ``c_zero_energy``, ``c_ncc_saturated``
+   * - Constant and all-zero regions
+     - Zero-energy flag, peak (0, 0) and no fit, bit-exact
+     - ``corner_zero_constant``, ``cov_write_stall``
+     - ``c_zero_energy``
+   * - Peaks on the search edge
+     - Edge flags and integer displacement on each axis and both, bit-exact
+     - ``corner_edges``
+     - ``c_edge_axial_plus``, ``c_edge_axial_minus``, ``c_edge_lateral_plus``,
+       ``c_edge_lateral_minus``
+   * - Exact NCC ties
+     - Tie rule on identical and power-of-two scaled copies, flat lateral peaks
+     - ``corner_ties``, ``corner_flat_lateral``
+     - ``c_tie_abs_b``, ``c_tie_abs_a``, ``c_tie_sign_b``, ``c_tie_sign_a``
+   * - Full-scale samples
+     - Frames of +2,047 and -2,047, of +2,047 and -2,048, constant extremes, identical frames
+       saturating the NCC at 0x7FFF
+     - ``corner_fullscale``, ``corner_identical``
+     - ``c_ncc_saturated``
+   * - Odd record count
+     - Strobe 00FF on the last beat, upper half never written
+     - ``small_l1_s16``, ``small_sizes``, ``stalls_all_channels``
+     - ``c_odd_last_beat``
    * - Memory traffic
      - Per-burst and per-line read accounting, block accounting on writes, the memory's request
        checks
      - every case
-   * - Stalls and interleave
+     - ``c_reads_eight``, ``c_read_interleave``
+   * - Stalls on every channel
      - Same checks under random stalls, latencies of 1 to 200 cycles and in-order read data
      - ``stalls_all_channels``, ``stalls_in_order``, ``throughput_full``
+     - ``c_ar_stalled``, ``c_r_gap_in_burst``, ``c_aw_stalled``, ``c_w_stalled``,
+       ``c_w_before_aw_handshake`` (the design's own backpressure points are excluded, see below)
    * - Registers
-     - Reset values, field widths, byte strobes, unmapped and read-only addresses, after every
-       reset
-     - every case
-   * - Push refusal
-     - ``apb_pslverr`` on the push, ``IRQ_STATUS.push_refused`` set and cleared by W1C
-     - ``queue_refused_params``, ``queue_full``
+     - Reset values, field widths, byte strobes, unmapped and read-only addresses after every
+       reset. With ``irq_sweep`` also every unmapped word address, read-only registers while they
+       hold state, a read of ``PUSH``, pushes with any strobes and the staging registers kept after
+       each push.
+     - every case, ``irq_causes``
+     - ``c_unmapped_access``, ``c_push_strobe_zero``
+   * - Parameter limits
+     - Each limit of the push rules at its value (accepted) and one step past it (refused): base
+       and pitch bits 0 and 7, pitch of 2S and 2S - 256, L of 1, 192, 193, S of 16, 2,048, 15, 24
+       and 2,064
+     - ``queue_refused_params``
+     - ``c_push_refused``
+   * - Job queue full
+     - ``apb_pslverr`` on the push, ``IRQ_STATUS.push_refused`` set and cleared by W1C, a push in
+       the start cycle of the head job refused
+     - ``queue_full``, ``queue_push_at_start``
+     - ``c_push_to_full_queue``, ``c_push_refused_at_start``
    * - Completion queue full
      - With ``pop_at_end`` the collector waits for eight completions, then checks ``LEVELS``,
        ``STATUS.busy`` low and no AXI address for 2,000 cycles before popping
      - ``queue_completion_full``
+     - ``c_start_blocked_by_completions``
+   * - Completion posted during a pop
+     - With ``pop_spam`` the pop of the empty queue returns zero and the entry is popped next
+     - ``queue_pop_collision``
+     - ``c_completion_post_on_empty_pop``
+   * - Jobs back to back
+     - Four jobs of different sizes queued at once, frames above 4 GB
+     - ``jobs_back_to_back``
+     - ``c_back_to_back_start``
    * - Read and write errors
      - Completion status, ``IRQ_STATUS.job_aborted``, drain before the completion, ``RECORDS``
-       equal to the records answered OKAY
-     - ``err_read``, ``err_write``, ``err_awready_low``, ``err_read_write_same_cycle``
+       equal to the records answered OKAY, next job bit-exact
+     - ``err_read``, ``err_write``, ``err_awready_low``, ``err_read_write_same_cycle``,
+       ``err_read_first_beat``, ``err_write_last``, ``err_read_then_write``, ``err_write_then_read``
+     - ``c_read_error``, ``c_read_error_ref``, ``c_read_error_search``, ``c_write_error``,
+       ``c_errors_same_cycle``, ``c_read_error_aw_stalled``, ``c_write_error_last_block``,
+       ``c_write_error_after_read_error``, ``c_read_error_after_write_error``
    * - ``STATUS`` and ``RECORDS``
-     - Active tag, aborting only for jobs expected to fail, ``RECORDS`` of the last job while idle
+     - Active tag, aborting only for jobs expected to fail, ``RECORDS`` of the last job while
+       idle, and of a running job never above the records answered OKAY so far
      - every case
+     - ``c_status_busy_read``
    * - irq
      - With ``irq_check``, ``irq`` seen in the access cycle of every ``IRQ_STATUS`` read must equal
-       the OR of that value and ``IRQ_ENABLE``
-     - cases with ``irq_check``
+       the OR of that value and ``IRQ_ENABLE``. With ``irq_sweep`` each cause under each enable,
+       clears and pops checked cycle by cycle.
+     - cases with ``irq_check``, ``irq_causes``
+     - ``c_irq``, ``c_irq_masked``, ``c_irq_rise_on_enable``, ``c_irq_fall_on_w1c``,
+       ``c_irq_fall_on_pop``, ``c_w1c_strobe_gated``
    * - Reset
      - ``rst_n`` low for 5 cycles, then an ID read starting in the first cycle must complete in its
        third access cycle. Jobs before the reset get no completion.
-     - ``reset_mid_traffic``, every case at power-on
+     - ``reset_mid_traffic``, ``cov_reset_reads``, ``reset_mid_write``, every case at power-on
+     - ``c_reset_mid_job``, ``c_reset_with_reads``, ``c_reset_with_writes``,
+       ``c_access_in_reset_release``
    * - Random start state
      - Design flops start random before the first reset
-     - ``random_init``
+     - ``random_init`` and every run (simulator options in the Makefile)
+     - None. The start state is not visible at the ports, and the assertions are on from the
+       first edge in reset.
    * - Throughput
      - ``cycles_total`` over four full frame pairs
      - ``throughput_full``
+     - Figures ``cycles per frame pair`` and ``array utilization from cycles`` of the check script
+   * - Accuracy
+     - Peak NCC and displacement against double precision, RMS axial error on speckle
+     - ``accuracy``, ``speckle_shifts``, ``corner_flat_lateral``
+     - Figures ``peak NCC error``, ``axial displacement error``, ``lateral displacement error`` and
+       ``speckle axial RMS error`` of the check script
 
 The irq check relies on ``apb_prdata`` and ``irq`` both being registered from the same cycle,
 which holds because every output is driven from a flop and a read completes without wait states.
+
+Design review findings
+----------------------
+
+Every finding of the design review has a case or run and a cover point or check that shows the
+case reached its situation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 46 48
+
+   * - Finding
+     - Cases or run
+     - Cover point or check
+   * - 1
+     - ``corner_flat_lateral``, the accuracy check of every case, the lane accuracy sweep of the
+       ``normpeak`` unit test
+     - ``c_tie_abs_b``, and the fits below the curvature floor listed by the check script
+   * - 2
+     - ``corner_ties``, the tie and 3x cases of the ``normpeak`` unit test
+     - ``c_tie_abs_b``, ``c_tie_abs_a``, ``c_tie_sign_b``, ``c_tie_sign_a``
+   * - 3
+     - ``corner_identical``, ``corner_fullscale``
+     - ``c_ncc_saturated``
+   * - 4
+     - ``err_awready_low`` followed by a clean job, the abort cases of the ``wdma`` unit test
+     - ``c_read_error_aw_stalled``, ``c_w_before_aw_handshake``, and the port assertions
+       ``a_aw_stable`` and ``a_w_after_aw``
+   * - 5
+     - ``err_read_write_same_cycle``, and ``err_read_then_write`` and ``err_write_then_read`` for
+       errors in different cycles
+     - ``c_errors_same_cycle``, ``c_write_error_after_read_error``,
+       ``c_read_error_after_write_error``
+   * - 6
+     - ``throughput_full``
+     - ``c_reads_eight``, and the figure ``cycles per frame pair`` of the check script
+   * - 7
+     - ``throughput_full``
+     - The figures ``cycles per frame pair`` and ``array utilization from cycles`` of the check
+       script, each against its own target
+   * - 8
+     - ``make synth``
+     - The synthesis summary's list of inferred memories over 4,096 bits. No simulation cover
+       point applies.
+   * - 9
+     - ``speckle_shifts``
+     - The figure ``speckle axial RMS error`` of the check script
 
 Port assertions
 ---------------
@@ -164,7 +285,8 @@ Cover points
 
 The cover points sit in ``dv/tb/tb_cover.sv``. Most of them watch the ports of ``pst_top``. The
 queue, reset and record order points also read a few nets of ``pst_top`` and ``pst_csr`` by
-hierarchical name, and ``tb_cover_tie`` is bound into both argmax units to watch their compares.
+hierarchical name, ``c_write_error_last_block`` reads the memory model, and ``tb_cover_tie`` is
+bound into both argmax units to watch their compares.
 Every top-level run counts them, and ``make coverage`` reports each one as hit, missed or excluded.
 A missed point fails the target.
 
@@ -180,8 +302,11 @@ A missed point fails the target.
    * - ``c_reads_eight``
      - Eight read bursts outstanding
      - most cases
-   * - ``c_ar_stalled``
-     - ``axi_arvalid`` waiting for ``axi_arready``
+   * - ``c_ar_stalled``, ``c_aw_stalled``, ``c_w_stalled``
+     - ``axi_arvalid``, ``axi_awvalid`` or ``axi_wvalid`` waiting for its READY
+     - cases with stalls
+   * - ``c_r_gap_in_burst``
+     - ``axi_rvalid`` low after a beat that is not the last of its burst
      - cases with stalls
    * - ``c_read_backpressure``, ``c_write_backpressure``
      - ``axi_rready`` or ``axi_bready`` low with a beat or response waiting
@@ -208,21 +333,58 @@ A missed point fails the target.
    * - ``c_read_error_aw_stalled``
      - Read error while a write address waits for ``axi_awready``
      - ``err_awready_low``
+   * - ``c_write_error_last_block``
+     - Write error on the response of the last block of a job
+     - ``err_write_last``
+   * - ``c_write_error_after_read_error``, ``c_read_error_after_write_error``
+     - A write error in a later cycle than a read error of the same job, and the reverse
+     - ``err_read_then_write``, ``err_write_then_read``
    * - ``c_push_refused``, ``c_push_to_full_queue``
      - Refused push, and a push while the job queue holds 8 jobs
      - ``queue_refused_params``, ``queue_full``
+   * - ``c_push_refused_at_start``
+     - Push set up in the cycle of ``csr_unit_start`` and refused
+     - ``queue_push_at_start``
+   * - ``c_push_strobe_zero``
+     - Push accepted with ``apb_pstrb`` zero
+     - ``irq_causes``
    * - ``c_start_blocked_by_completions``
      - A job waits only because the completion queue holds 8 entries
      - ``queue_completion_full``
+   * - ``c_back_to_back_start``
+     - A job starts within 3 cycles of the previous job's end
+     - ``jobs_back_to_back``
    * - ``c_completion_empty``, ``c_completion_valid``
      - Pop of an empty and of a non-empty completion queue
      - every case
+   * - ``c_completion_post_on_empty_pop``
+     - Completion posted in the setup cycle of a pop of the empty queue
+     - ``queue_pop_collision``
+   * - ``c_unmapped_access``
+     - Access to an unmapped address
+     - every case
+   * - ``c_status_busy_read``
+     - ``STATUS`` read with busy set
+     - every case with more than one job
    * - ``c_irq``
      - ``irq`` rising
      - every case
+   * - ``c_irq_masked``
+     - ``IRQ_STATUS`` read with a cause pending and ``irq`` low
+     - ``irq_causes``
+   * - ``c_irq_rise_on_enable``, ``c_irq_fall_on_w1c``, ``c_irq_fall_on_pop``
+     - ``irq`` rising in the cycle after an ``IRQ_ENABLE`` write, falling after a W1C and after a
+       pop
+     - ``irq_causes`` (all three), every case (pop)
+   * - ``c_w1c_strobe_gated``
+     - W1C of pending causes with ``apb_pstrb[0]`` low while ``irq`` is high
+     - ``irq_causes``
    * - ``c_reset_mid_job``, ``c_reset_with_reads``
      - ``rst_n`` falls while a job runs, and while read bursts are outstanding
      - ``reset_mid_traffic``, ``cov_reset_reads`` (both)
+   * - ``c_reset_with_writes``
+     - ``rst_n`` falls while write bursts are outstanding
+     - ``reset_mid_write``
    * - ``c_access_in_reset_release``
      - APB access starting as ``rst_n`` rises
      - every case
@@ -242,6 +404,9 @@ A missed point fails the target.
    * - ``c_zero_energy``
      - Written record with the zero-energy flag
      - ``corner_zero_constant``, ``cov_write_stall``
+   * - ``c_ncc_saturated``
+     - Written record with peak NCC 0x7FFF
+     - ``corner_identical``, ``corner_fullscale``
    * - ``c_array0_overtakes``, ``c_array1_overtakes``
      - An array hands a record to the writer while an earlier point is still on the other array
      - ``cov_write_stall`` (both), ``corner_ties`` (array 1)
@@ -260,6 +425,12 @@ constant kernel in every third column.
 With ``awready_low_at_rerr`` the memory holds ``axi_awready`` low from 16 cycles before the read
 error is due, and it holds back the error beat itself until a write address is waiting, for at
 most 8,000 cycles. The error then always meets a stalled address.
+
+Two errors of one job in different cycles are set up the same way. With ``werr_after_rerr`` the
+read error beat waits until a write response is queued, write responses wait while the read error
+is due, and the first response after it carries a write error. With ``rerr_after_werr`` the write
+error waits until a read burst has beats left, and the next read beat after it carries a read
+error. Both wait at most 8,000 cycles, and the run fails if the second error was never given.
 
 Coverage run and exclusions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -285,7 +456,33 @@ Settings
 
 ``tb.cfg`` takes the keys listed with the file formats, and in addition ``pop_at_end`` (hold
 completions until the completion queue is full) and ``random_init`` (noted by the testbench, the
-random start state itself is a simulator option). Without ``timeout_cycles`` the watchdog allows
+random start state itself is a simulator option). The keys below replace the usual pusher and
+collector.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Run
+   * - ``irq_sweep``
+     - Push every job with ``IRQ_ENABLE`` zero and the strobes 0, 1, 2 and so on, and read back
+       the staging registers after each push. ``irq`` must stay low until every job has completed.
+       With the block idle, write every read-only and unmapped address, set each enable alone and
+       all together, write clears that must not clear (``apb_pstrb[0]`` low, the completion bit,
+       zero), clear each sticky cause under its own enable, pop the completions and push a refused
+       job. After each of these accesses ``irq`` must keep its old value in the access cycle and
+       follow in the next. The case must have one aborted job and one refused push.
+   * - ``push_at_start``
+     - Run eight jobs into the completion queue, queue eight more, pop one completion and push at
+       once. The head job's start pulse falls in that push's setup cycle, so the push must be
+       refused, and its retry accepted. The case lists 16 jobs, the refused push and its retry.
+   * - ``pop_spam``
+     - Read ``COMPLETION`` back to back (every other access while jobs are being pushed) and
+       accept only zero or a valid entry
+   * - ``werr_after_rerr``, ``rerr_after_werr``
+     - Second error of the other kind after the case's read or write error, see above
+
+Without ``timeout_cycles`` the watchdog allows
 200,000 cycles plus 50,000 per job and 800 per record. A run also fails when a job makes no AXI
 progress for 20,000 cycles plus 16 times the two latencies.
 The failure message lists what was pending: the job's records and bursts, the queued read bursts

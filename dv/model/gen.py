@@ -365,8 +365,8 @@ def build(case, out):
         if not 0 <= error["line"] < job["lines"] or 16 * error["beat"] >= 2 * job["samples"]:
             raise CaseError("read error outside the frame")
         tb["rerr_addr"] = base + error["line"] * job["pitch"] + 16 * error["beat"]
-        if job["status"] != 1:
-            raise CaseError("the job with the read error must expect status 1")
+        if job["status"] not in (1, "reset"):
+            raise CaseError("the job with the read error must expect status 1 or a reset")
         check_first_reader(jobs, error["job"], tb["rerr_addr"])
     if "write_error" in case:
         error = case["write_error"]
@@ -375,7 +375,7 @@ def build(case, out):
             raise CaseError("write error past the last record")
         tb["werr_addr"] = job["out_base"] + 256 * error["burst"]
         expected = 1 if tb.get("rerr_werr_same_cycle") else 2
-        if job["status"] != expected:
+        if job["status"] not in (expected, "reset"):
             raise CaseError(f"the job with the write error must expect status {expected}")
     tb.setdefault("seed", seed)
     if "timeout_cycles" not in tb:

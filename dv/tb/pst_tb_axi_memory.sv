@@ -197,6 +197,7 @@ module pst_tb_axi_memory
     pst_tb_burst burst = read_head(id);
 
     if (burst.error_beat == burst.done) begin
+      tb_info($sformatf("read error given on ID %0d at %h", id, burst.address + 16 * burst.done));
       rerr_given = 1;
       rerr_given_cycle = tb_cycle;
       scoreboard.error_given(burst.owner);
@@ -282,6 +283,7 @@ module pst_tb_axi_memory
   function automatic void retire_response();
     pst_tb_burst burst = response_queue.pop_front();
     if (burst.error) begin
+      tb_info($sformatf("write error given for the burst at %h", burst.address));
       if (burst.address == burst.owner.out_base + BLOCK_BYTES * longint'(burst.owner.blocks - 1))
         write_error_last = 1;
       werr_given = 1;

@@ -90,6 +90,7 @@ package pst_tb_pkg;
     bit werr_after_rerr;
     bit rerr_after_werr;
     bit pop_spam;
+    bit status_poll;
 
     function void load(string path);
       int fd;
@@ -138,6 +139,7 @@ package pst_tb_pkg;
           "werr_after_rerr": werr_after_rerr = value != 0;
           "rerr_after_werr": rerr_after_werr = value != 0;
           "pop_spam": pop_spam = value != 0;
+          "status_poll": status_poll = value != 0;
           default: tb_fail($sformatf("tb.cfg: unknown key '%s'", key));
         endcase
       end

@@ -194,6 +194,9 @@ module tb_cover #(
   cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(reads_outstanding) != 0);
   c_reset_with_writes :
   cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(writes_outstanding) != 0);
+  c_reset_while_aborting :
+  cover property (@(posedge clk)
+      !rst_n && $past(rst_n) && $past(csr_busy) && $past(read_error_seen || write_error_seen));
   c_reset_mid_job :
   cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(csr_busy));
   c_access_in_reset_release :
@@ -205,6 +208,9 @@ module tb_cover #(
   c_status_busy_read :
   cover property (@(posedge clk) disable iff (!rst_n)
       apb_done && !apb_pwrite && apb_paddr[7:2] == 6'h13 && apb_prdata[0]);
+  c_status_aborting_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_done && !apb_pwrite && apb_paddr[7:2] == 6'h13 && apb_prdata[1]);
 
   // Interrupt
   c_irq_masked :

@@ -496,6 +496,15 @@ module tb_top;
       if (status[1] && next.status == STATUS_DONE)
         tb_fail($sformatf(
                 "STATUS aborting while %s runs, expected to finish with status 0", next.name()));
+
+      // A running job counts only its own records, and only those answered OKAY so far
+      if (status_after[0] && status_after[15:8] == next.tag && records > 32'(next.okay_records))
+        tb_fail($sformatf(
+                "RECORDS %0d while %s runs, above the %0d records answered OKAY so far",
+                records,
+                next.name(),
+                next.okay_records
+                ));
     end
     if (!status[0] && !status_after[0]) begin
       if (status_after[15:8] != job.tag)
@@ -596,6 +605,10 @@ module tb_top;
       collect_spam(era_epoch);
       return;
     end
+    if (config_h.status_poll) begin
+      collect_status_poll(era_epoch);
+      return;
+    end
     if (config_h.pop_at_end) hold_completions(era_epoch);
     forever begin
       if (u_apb.epoch != era_epoch || pushing_done && popped == accepted) return;
@@ -691,6 +704,94 @@ module tb_top;
     pusher_state = "done";
     pushing_done = 1;
     collector(era_epoch);
+  endtask
+
+  // Address rules the port checker leaves out: AWVALID drops for a cycle after each handshake, and
+  // after an error response no address is offered for the first time more than two cycles later
+  // until the next job starts.
+  localparam int ABORT_OFFER_CYCLES = 2;
+  logic ar_offered_q;
+  logic aw_offered_q;
+  logic aw_handshake_q;
+  bit error_open;
+  longint unsigned error_response_cycle;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_offered_q   <= 0;
+      aw_offered_q   <= 0;
+      aw_handshake_q <= 0;
+      error_open = 0;
+    end else begin
+      if (aw_handshake_q && axi_awvalid)
+        tb_fail($sformatf("AWVALID high at %h in the cycle after a handshake", axi_awaddr));
+      if (error_open && tb_cycle > error_response_cycle + ABORT_OFFER_CYCLES) begin
+        if (axi_arvalid && !ar_offered_q)
+          tb_fail($sformatf(
+                  "AR at %h first offered %0d cycles after the error response of cycle %0d",
+                  axi_araddr,
+                  tb_cycle - error_response_cycle,
+                  error_response_cycle
+                  ));
+        if (axi_awvalid && !aw_offered_q)
+          tb_fail($sformatf(
+                  "AW at %h first offered %0d cycles after the error response of cycle %0d",
+                  axi_awaddr,
+                  tb_cycle - error_response_cycle,
+                  error_response_cycle
+                  ));
+      end
+      if (u_dut.csr_unit_start) error_open = 0;
+      if (!error_open && (axi_rvalid && axi_rready && axi_rresp != 2'b00 ||
+                          axi_bvalid && axi_bready && axi_bresp != 2'b00)) begin
+        error_open = 1;
+        error_response_cycle = tb_cycle;
+      end
+      ar_offered_q   <= axi_arvalid && !axi_arready;
+      aw_offered_q   <= axi_awvalid && !axi_awready;
+      aw_handshake_q <= axi_awvalid && axi_awready;
+    end
+  end
+
+  // STATUS read back to back, with LEVELS and the completions every eighth read. The read returns
+  // the state of its setup cycle, one before the access edge. Aborting must be set from two cycles
+  // after the error response at the latest, and never before it.
+  task automatic collect_status_poll(input int unsigned era_epoch);
+    logic [31:0] status;
+    logic [31:0] levels;
+    logic [31:0] entry;
+    longint unsigned setup_cycle;
+    int reads = 0;
+
+    while (u_apb.epoch == era_epoch && !(pushing_done && popped == accepted)) begin
+      u_apb.read(REG_STATUS, status);
+      if (u_apb.epoch != era_epoch) return;
+      setup_cycle = tb_cycle - 1;
+      if (status[31:16] != 0 || status[7:2] != 0 || status[1] && !status[0])
+        tb_fail($sformatf("STATUS read %08h, aborting without busy or stray bits", status));
+      if (status[1] && !(error_open && setup_cycle > error_response_cycle))
+        tb_fail($sformatf("STATUS aborting in cycle %0d with no error response before it",
+                          setup_cycle));
+      if (status[0] && !status[1] && error_open && setup_cycle >= error_response_cycle + 2)
+        tb_fail($sformatf(
+                "STATUS busy but not aborting in cycle %0d, after the error response of cycle %0d",
+                setup_cycle,
+                error_response_cycle
+                ));
+
+      reads++;
+      if (reads % 8 == 0) begin
+        u_apb.read(REG_LEVELS, levels);
+        if (u_apb.epoch != era_epoch) return;
+        repeat (levels[11:8]) begin
+          u_apb.pop_completion(entry);
+          if (u_apb.epoch != era_epoch) return;
+          void'(scoreboard.completion(entry, tb_cycle));
+          popped++;
+        end
+      end
+      if (!pushing_done) repeat (2) @(posedge clk);
+    end
   endtask
 
   // Masked causes never raise irq
