@@ -120,6 +120,11 @@ figure rather than an event, the check script's figure stands in for the cover p
        checks
      - every case
      - ``c_reads_eight``, ``c_read_interleave``
+   * - Addresses
+     - Frames and records across 4 GB boundaries, a 1 GB pitch, records just below the top of
+       the 40-bit space, frames above 4 GB
+     - ``frames_high_address``, ``jobs_back_to_back``
+     - ``c_read_crosses_4g``, ``c_write_crosses_4g``
    * - Stalls on every channel
      - Same checks under random stalls, latencies of 1 to 200 cycles and in-order read data
      - ``stalls_all_channels``, ``stalls_in_order``, ``throughput_full``
@@ -166,9 +171,10 @@ figure rather than an event, the check script's figure stands in for the cover p
        ``c_write_error_after_read_error``, ``c_read_error_after_write_error``
    * - ``STATUS`` and ``RECORDS``
      - Active tag, aborting only for jobs expected to fail, ``RECORDS`` of the last job while
-       idle, and of a running job never above the records answered OKAY so far
-     - every case
-     - ``c_status_busy_read``
+       idle, and of a running job never above the records answered OKAY so far. With
+       ``status_poll`` aborting is checked against the error response cycle by cycle.
+     - every case, ``status_abort_poll``
+     - ``c_status_busy_read``, ``c_status_aborting_read``
    * - irq
      - With ``irq_check``, ``irq`` seen in the access cycle of every ``IRQ_STATUS`` read must equal
        the OR of that value and ``IRQ_ENABLE``. With ``irq_sweep`` each cause under each enable,
@@ -179,9 +185,10 @@ figure rather than an event, the check script's figure stands in for the cover p
    * - Reset
      - ``rst_n`` low for 5 cycles, then an ID read starting in the first cycle must complete in its
        third access cycle. Jobs before the reset get no completion.
-     - ``reset_mid_traffic``, ``cov_reset_reads``, ``reset_mid_write``, every case at power-on
+     - ``reset_mid_traffic``, ``cov_reset_reads``, ``reset_mid_write``, ``reset_mid_abort``,
+       every case at power-on
      - ``c_reset_mid_job``, ``c_reset_with_reads``, ``c_reset_with_writes``,
-       ``c_access_in_reset_release``
+       ``c_reset_while_aborting``, ``c_access_in_reset_release``
    * - Random start state
      - Design flops start random before the first reset
      - ``random_init`` and every run (simulator options in the Makefile)
@@ -308,6 +315,9 @@ A missed point fails the target.
    * - ``c_r_gap_in_burst``
      - ``axi_rvalid`` low after a beat that is not the last of its burst
      - cases with stalls
+   * - ``c_read_crosses_4g``, ``c_write_crosses_4g``
+     - A read burst on one ID, or a write burst, one 4 GB region above the previous one
+     - ``frames_high_address``
    * - ``c_read_backpressure``, ``c_write_backpressure``
      - ``axi_rready`` or ``axi_bready`` low with a beat or response waiting
      - excluded, see below
@@ -363,9 +373,9 @@ A missed point fails the target.
    * - ``c_unmapped_access``
      - Access to an unmapped address
      - every case
-   * - ``c_status_busy_read``
-     - ``STATUS`` read with busy set
-     - every case with more than one job
+   * - ``c_status_busy_read``, ``c_status_aborting_read``
+     - ``STATUS`` read with busy set, and with aborting set
+     - every case with more than one job, ``status_abort_poll``
    * - ``c_irq``
      - ``irq`` rising
      - every case
@@ -385,6 +395,9 @@ A missed point fails the target.
    * - ``c_reset_with_writes``
      - ``rst_n`` falls while write bursts are outstanding
      - ``reset_mid_write``
+   * - ``c_reset_while_aborting``
+     - ``rst_n`` falls while a job that has seen an error runs
+     - ``reset_mid_abort``
    * - ``c_access_in_reset_release``
      - APB access starting as ``rst_n`` rises
      - every case
@@ -479,6 +492,10 @@ collector.
    * - ``pop_spam``
      - Read ``COMPLETION`` back to back (every other access while jobs are being pushed) and
        accept only zero or a valid entry
+   * - ``status_poll``
+     - Read ``STATUS`` back to back, with ``LEVELS`` and the completions every eighth read.
+       Aborting must not show before the first error response of the job and must show while busy
+       from two cycles after it.
    * - ``werr_after_rerr``, ``rerr_after_werr``
      - Second error of the other kind after the case's read or write error, see above
 

@@ -91,6 +91,7 @@ package pst_tb_pkg;
     bit rerr_after_werr;
     bit pop_spam;
     bit status_poll;
+    bit w1c_spam;
 
     function void load(string path);
       int fd;
@@ -140,6 +141,7 @@ package pst_tb_pkg;
           "rerr_after_werr": rerr_after_werr = value != 0;
           "pop_spam": pop_spam = value != 0;
           "status_poll": status_poll = value != 0;
+          "w1c_spam": w1c_spam = value != 0;
           default: tb_fail($sformatf("tb.cfg: unknown key '%s'", key));
         endcase
       end

@@ -16,6 +16,8 @@ module tb_cover #(
     input logic                                apb_pslverr,
     input logic                                axi_arvalid,
     input logic                                axi_arready,
+    input logic                 [AXI_ID_W-1:0] axi_arid,
+    input logic                 [        39:0] axi_araddr,
     input logic                                axi_rvalid,
     input logic                                axi_rready,
     input logic                 [AXI_ID_W-1:0] axi_rid,
@@ -23,6 +25,7 @@ module tb_cover #(
     input logic                                axi_rlast,
     input logic                                axi_awvalid,
     input logic                                axi_awready,
+    input logic                 [        39:0] axi_awaddr,
     input logic                                axi_wvalid,
     input logic                                axi_wready,
     input logic                 [       127:0] axi_wdata,
@@ -72,6 +75,10 @@ module tb_cover #(
   logic write_error_seen;
   int reads_outstanding;
   int writes_outstanding;
+  logic [7:0] read_high_q[2];
+  logic [1:0] read_high_valid_q;
+  logic [7:0] write_high_q;
+  logic write_high_valid_q;
   record_flags_t write_flags;
 
   assign read_beat = axi_rvalid && axi_rready;
@@ -99,6 +106,23 @@ module tb_cover #(
     if (!rst_n) writes_outstanding <= 0;
     else
       writes_outstanding <= writes_outstanding + int'(axi_awvalid && axi_awready) - int'(axi_bvalid && axi_bready);
+  end
+
+  // Address bits 39:32 of the last burst per ID and of the last write burst
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_high_valid_q  <= '0;
+      write_high_valid_q <= 0;
+    end else begin
+      if (axi_arvalid && axi_arready && axi_arid <= 1) begin
+        read_high_q[axi_arid[0]] <= axi_araddr[39:32];
+        read_high_valid_q[axi_arid[0]] <= 1;
+      end
+      if (axi_awvalid && axi_awready) begin
+        write_high_q <= axi_awaddr[39:32];
+        write_high_valid_q <= 1;
+      end
+    end
   end
 
   // Errors seen since the job started
@@ -144,12 +168,19 @@ module tb_cover #(
   cover property (@(posedge clk) disable iff (!rst_n) reads_outstanding == 8);
   c_ar_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) axi_arvalid && !axi_arready);
+  c_read_crosses_4g :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      axi_arvalid && axi_arready && axi_arid <= 1 && read_high_valid_q[axi_arid[0]] &&
+      axi_araddr[39:32] == read_high_q[axi_arid[0]] + 8'd1);
   c_r_gap_in_burst :
   cover property (@(posedge clk) disable iff (!rst_n) read_beat && !axi_rlast ##1 !axi_rvalid);
 
   // Write channels
   c_aw_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) axi_awvalid && !axi_awready);
+  c_write_crosses_4g :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      axi_awvalid && axi_awready && write_high_valid_q && axi_awaddr[39:32] == write_high_q + 8'd1);
   c_w_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) axi_wvalid && !axi_wready);
   c_w_before_aw_handshake :
@@ -221,6 +252,10 @@ module tb_cover #(
   cover property (@(posedge clk) disable iff (!rst_n) irq_status_write ##1 $fell(irq));
   c_irq_fall_on_pop :
   cover property (@(posedge clk) disable iff (!rst_n) completion_read ##1 $fell(irq));
+  c_w1c_meets_abort :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_setup && apb_pwrite && apb_paddr[7:2] == 6'h15 && apb_pstrb[0] && apb_pwdata[1]
+      ##1 !irq ##1 irq);
   c_w1c_strobe_gated :
   cover property (@(posedge clk) disable iff (!rst_n)
       irq_status_write && !apb_pstrb[0] && apb_pwdata[2:1] != 0 && irq);

@@ -206,6 +206,8 @@ module tb_top;
       .apb_pslverr     (apb_pslverr),
       .axi_arvalid     (axi_arvalid),
       .axi_arready     (axi_arready),
+      .axi_arid        (axi_arid),
+      .axi_araddr      (axi_araddr),
       .axi_rvalid      (axi_rvalid),
       .axi_rready      (axi_rready),
       .axi_rid         (axi_rid),
@@ -213,6 +215,7 @@ module tb_top;
       .axi_rlast       (axi_rlast),
       .axi_awvalid     (axi_awvalid),
       .axi_awready     (axi_awready),
+      .axi_awaddr      (axi_awaddr),
       .axi_wvalid      (axi_wvalid),
       .axi_wready      (axi_wready),
       .axi_wdata       (axi_wdata),
@@ -609,6 +612,10 @@ module tb_top;
       collect_status_poll(era_epoch);
       return;
     end
+    if (config_h.w1c_spam) begin
+      collect_w1c_spam(era_epoch);
+      return;
+    end
     if (config_h.pop_at_end) hold_completions(era_epoch);
     forever begin
       if (u_apb.epoch != era_epoch || pushing_done && popped == accepted) return;
@@ -792,6 +799,53 @@ module tb_top;
       end
       if (!pushing_done) repeat (2) @(posedge clk);
     end
+  endtask
+
+  // irq rises counted for the W1C run
+  int irq_rises;
+  logic irq_seen_q;
+
+  always @(negedge clk) begin
+    if (irq === 1'b1 && !irq_seen_q) irq_rises++;
+    irq_seen_q <= irq === 1'b1;
+  end
+
+  // W1C of job_aborted written back to back with only that cause enabled, so that an abort may
+  // land on a clear. The new event must win, so every aborted job shows on irq.
+  task automatic collect_w1c_spam(input int unsigned era_epoch);
+    logic [31:0] levels;
+    logic [31:0] entry;
+    int writes = 0;
+    int aborted = 0;
+
+    irq_enable = 3'b010;
+    u_apb.write(REG_IRQ_ENABLE, 32'(irq_enable));
+    irq_rises = 0;
+    while (u_apb.epoch == era_epoch && !(pushing_done && popped == accepted)) begin
+      u_apb.write(REG_IRQ_STATUS, 32'(1) << IRQ_ABORTED);
+      if (u_apb.epoch != era_epoch) return;
+      writes++;
+      if (writes % 8 == 0) begin
+        u_apb.read(REG_LEVELS, levels);
+        if (u_apb.epoch != era_epoch) return;
+        repeat (levels[11:8]) begin
+          u_apb.pop_completion(entry);
+          if (u_apb.epoch != era_epoch) return;
+          void'(scoreboard.completion(entry, tb_cycle));
+          popped++;
+          if (entry[9:8] != STATUS_DONE) aborted++;
+          if (irq_rises < aborted)
+            tb_fail($sformatf(
+                    "irq rose %0d times for %0d aborted jobs with only job_aborted enabled",
+                    irq_rises,
+                    aborted
+                    ));
+        end
+      end
+      if (!pushing_done) repeat (2) @(posedge clk);
+    end
+    if (irq_rises != aborted)
+      tb_fail($sformatf("irq rose %0d times for %0d aborted jobs", irq_rises, aborted));
   endtask
 
   // Masked causes never raise irq
