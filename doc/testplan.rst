@@ -68,7 +68,8 @@ checks the following:
   each block is issued once;
 * every record of a job with status 0 is written exactly once with the model's value, nothing is
   written outside the output ranges, and an odd record count leaves only the upper half of the
-  last beat unwritten;
+  last beat unwritten (the check script also compares each record that an aborted or abandoned
+  job wrote with the model);
 * at each completion no read burst or write response of the job is outstanding;
 * after an error response no read or write address is offered for the first time more than two
   cycles later, until ``csr_unit_start`` of the next job;
@@ -179,9 +180,9 @@ figure rather than an event, the check script's figure stands in for the cover p
      - With ``irq_check``, ``irq`` seen in the access cycle of every ``IRQ_STATUS`` read must equal
        the OR of that value and ``IRQ_ENABLE``. With ``irq_sweep`` each cause under each enable,
        clears and pops checked cycle by cycle.
-     - cases with ``irq_check``, ``irq_causes``
+     - cases with ``irq_check``, ``irq_causes``, ``irq_w1c_collision``
      - ``c_irq``, ``c_irq_masked``, ``c_irq_rise_on_enable``, ``c_irq_fall_on_w1c``,
-       ``c_irq_fall_on_pop``, ``c_w1c_strobe_gated``
+       ``c_irq_fall_on_pop``, ``c_w1c_strobe_gated``, ``c_w1c_meets_abort``
    * - Reset
      - ``rst_n`` low for 5 cycles, then an ID read starting in the first cycle must complete in its
        third access cycle. Jobs before the reset get no completion.
@@ -206,6 +207,41 @@ figure rather than an event, the check script's figure stands in for the cover p
 
 The irq check relies on ``apb_prdata`` and ``irq`` both being registered from the same cycle,
 which holds because every output is driven from a flop and a read completes without wait states.
+
+Every collision that the specification lists has its own case:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 34 32
+
+   * - Requests in one cycle
+     - Cases
+     - Cover point
+   * - Push and job start
+     - ``queue_push_at_start``
+     - ``c_push_refused_at_start``
+   * - Push to a full queue
+     - ``queue_full``
+     - ``c_push_to_full_queue``
+   * - Read of an empty completion queue
+     - every case
+     - ``c_completion_empty``
+   * - Completion posted and ``COMPLETION`` read
+     - ``queue_pop_collision``, with the queue empty only
+     - ``c_completion_post_on_empty_pop``
+   * - W1C of a sticky bit and a new event of that bit
+     - ``irq_w1c_collision``, for ``job_aborted`` (a refusal cannot meet a clear, because both
+       need the APB port)
+     - ``c_w1c_meets_abort``
+   * - Job completion and an error
+     - ``err_write_last``
+     - ``c_write_error_last_block``
+   * - Read error and write error
+     - ``err_read_write_same_cycle``
+     - ``c_errors_same_cycle``
+   * - Two errors in different cycles
+     - ``err_read_then_write``, ``err_write_then_read``
+     - ``c_write_error_after_read_error``, ``c_read_error_after_write_error``
 
 Design review findings
 ----------------------
@@ -389,6 +425,10 @@ A missed point fails the target.
    * - ``c_w1c_strobe_gated``
      - W1C of pending causes with ``apb_pstrb[0]`` low while ``irq`` is high
      - ``irq_causes``
+   * - ``c_w1c_meets_abort``
+     - ``job_aborted`` set on the clock edge of its own W1C (``irq`` low in the access cycle and
+       high in the next)
+     - ``irq_w1c_collision``
    * - ``c_reset_mid_job``, ``c_reset_with_reads``
      - ``rst_n`` falls while a job runs, and while read bursts are outstanding
      - ``reset_mid_traffic``, ``cov_reset_reads`` (both)
@@ -492,6 +532,9 @@ collector.
    * - ``pop_spam``
      - Read ``COMPLETION`` back to back (every other access while jobs are being pushed) and
        accept only zero or a valid entry
+   * - ``w1c_spam``
+     - Enable only ``job_aborted`` and write its clear back to back, with ``LEVELS`` and the
+       completions every eighth write. ``irq`` must rise once for every aborted job.
    * - ``status_poll``
      - Read ``STATUS`` back to back, with ``LEVELS`` and the completions every eighth read.
        Aborting must not show before the first error response of the job and must show while busy
