@@ -277,7 +277,9 @@ case reached its situation.
        ``c_read_error_after_write_error``
    * - 6
      - ``throughput_full``
-     - ``c_reads_eight``, and the figure ``cycles per frame pair`` of the check script
+     - The figure ``cycles per frame pair`` of the check script. ``c_reads_eight`` shows the
+       full read window at job start in the smaller cases, because the coverage run leaves
+       ``throughput_full`` out.
    * - 7
      - ``throughput_full``
      - The figures ``cycles per frame pair`` and ``array utilization from cycles`` of the check
