@@ -184,10 +184,11 @@ figure rather than an event, the check script's figure stands in for the cover p
      - ``c_irq``, ``c_irq_masked``, ``c_irq_rise_on_enable``, ``c_irq_fall_on_w1c``,
        ``c_irq_fall_on_pop``, ``c_w1c_strobe_gated``, ``c_w1c_meets_abort``
    * - Reset
-     - ``rst_n`` low for 5 cycles, then an ID read starting in the first cycle must complete in its
-       third access cycle. Jobs before the reset get no completion.
+     - ``rst_n`` low for 5 cycles (``reset_cycles``, one cycle in ``reset_one_cycle``), then an ID
+       read starting in the first cycle must complete in its third access cycle. Jobs before the
+       reset get no completion.
      - ``reset_mid_traffic``, ``cov_reset_reads``, ``reset_mid_write``, ``reset_mid_abort``,
-       every case at power-on
+       ``reset_one_cycle``, every case at power-on
      - ``c_reset_mid_job``, ``c_reset_with_reads``, ``c_reset_with_writes``,
        ``c_reset_while_aborting``, ``c_access_in_reset_release``
    * - Random start state
@@ -511,7 +512,8 @@ Settings
 
 ``tb.cfg`` takes the keys listed with the file formats, and in addition ``pop_at_end`` (hold
 completions until the completion queue is full) and ``random_init`` (noted by the testbench, the
-random start state itself is a simulator option). The keys below replace the usual pusher and
+random start state itself is a simulator option), and ``reset_cycles`` (clock edges that the
+mid-traffic reset lasts, 5 unless given). The keys below replace the usual pusher and
 collector.
 
 .. list-table::

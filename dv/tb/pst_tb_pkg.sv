@@ -81,6 +81,7 @@ package pst_tb_pkg;
     bit awready_low_at_rerr;
     bit reset_enable;
     longint unsigned reset_at_cycle;
+    int reset_cycles = 5;
     longint unsigned timeout_cycles;
     bit irq_check;
     bit pop_at_end;
@@ -131,6 +132,7 @@ package pst_tb_pkg;
             reset_enable   = 1;
             reset_at_cycle = value;
           end
+          "reset_cycles": reset_cycles = int'(value);
           "timeout_cycles": timeout_cycles = value;
           "irq_check": irq_check = value != 0;
           "pop_at_end": pop_at_end = value != 0;
@@ -150,6 +152,7 @@ package pst_tb_pkg;
       if (read_latency < 1) read_latency = 1;
       if (write_latency < 1) write_latency = 1;
       if (stall_percent > 95) stall_percent = 95;
+      if (reset_cycles < 1) reset_cycles = 1;
     endfunction
   endclass
 
