@@ -434,7 +434,7 @@ A missed point fails the target.
      - ``irq_w1c_collision``
    * - ``c_reset_mid_job``, ``c_reset_with_reads``
      - ``rst_n`` falls while a job runs, and while read bursts are outstanding
-     - ``reset_mid_traffic``, ``cov_reset_reads`` (both)
+     - ``reset_mid_traffic``, ``cov_reset_reads``, ``reset_one_cycle`` (all both)
    * - ``c_reset_with_writes``
      - ``rst_n`` falls while write bursts are outstanding
      - ``reset_mid_write``

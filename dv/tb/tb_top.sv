@@ -998,7 +998,7 @@ module tb_top;
 
   task automatic reset_process();
     while (tb_cycle < config_h.reset_at_cycle || !era_started) @(posedge clk);
-    tb_info("reset asserted");
+    tb_info({"reset asserted. ", u_memory.pending()});
     apply_reset(config_h.reset_cycles);
     register_check();
     reset_done = 1;
