@@ -14,13 +14,15 @@ import pst_model as model  # noqa: E402
 SAMPLE_MIN = -2048
 SAMPLE_MAX = 2047
 FRAME_ALIGN = 4096
+# Guard lines and line tails get at most this many junk words, so that huge pitches stay sparse
+JUNK_WORDS_MAX = 2048
 OUT_ALIGN = 256
 DEFAULT_MEMORY_BASE = 0x10_0000
 STATUS_TOKENS = {0: "0", 1: "1", 2: "2", "refused": "refused", "reset": "reset"}
 
 PAIR_KEYS = {"lines", "samples", "kind", "field", "axial", "lateral", "noise", "scale", "range",
              "sigma", "shift", "ref", "search", "plants", "patches", "upper_bits", "pitch",
-             "rms"}
+             "rms", "levels", "at"}
 JOB_KEYS = {"pair", "threshold", "tag", "status", "queue_full", "after_reset", "lines",
             "samples", "pitch", "ref_base", "search_base", "out_base", "misalign"}
 CASE_KEYS = {"seed", "memory_base", "pairs", "jobs", "read_error", "write_error", "tb", "checks",
@@ -76,7 +78,8 @@ def field(rng, spec, lines, samples):
     if kind == "random":
         return uniform(rng, spec, (lines, samples))
     if kind == "binary":
-        return rng.choice(np.array([SAMPLE_MAX, SAMPLE_MIN]), (lines, samples))
+        levels = spec.get("levels", [SAMPLE_MAX, SAMPLE_MIN])
+        return rng.choice(np.array(levels, np.int64), (lines, samples))
     if kind == "smooth":
         sigma_lines, sigma_samples = spec.get("sigma", [1.0, 4.0])
         return synthetic().smooth_field(rng, lines, samples, sigma_lines, sigma_samples,
@@ -234,12 +237,13 @@ class Memory:
             raise CaseError(f"unknown upper_bits {upper_bits}")
 
         # Guard lines and line tails hold junk that must never reach a record
-        self.junk(base - pitch, pitch // 2)
-        self.junk(base + lines * pitch, pitch // 2)
+        self.junk(base - pitch, min(pitch // 2, JUNK_WORDS_MAX))
+        self.junk(base + lines * pitch, min(pitch // 2, JUNK_WORDS_MAX))
         for line in range(lines):
             self.put_line(base + line * pitch, words[line])
             if pitch > 2 * samples:
-                self.junk(base + line * pitch + 2 * samples, (pitch - 2 * samples) // 2)
+                self.junk(base + line * pitch + 2 * samples,
+                          min((pitch - 2 * samples) // 2, JUNK_WORDS_MAX))
         self.cursor += FRAME_ALIGN
         return base
 
@@ -297,7 +301,9 @@ def build(case, out):
     for name, spec in case.get("pairs", {}).items():
         ref, search = build_pair(rng, spec)
         samples = ref.shape[1]
-        pitch = int(spec.get("pitch", -(-2 * samples // 256) * 256))
+        pitch = parse_int(spec.get("pitch", -(-2 * samples // 256) * 256))
+        if "at" in spec:
+            memory.cursor = parse_int(spec["at"])
         upper = spec.get("upper_bits", "sign")
         pairs[name] = {
             "ref": ref, "search": search, "pitch": pitch,
@@ -359,8 +365,8 @@ def build(case, out):
         if not 0 <= error["line"] < job["lines"] or 16 * error["beat"] >= 2 * job["samples"]:
             raise CaseError("read error outside the frame")
         tb["rerr_addr"] = base + error["line"] * job["pitch"] + 16 * error["beat"]
-        if job["status"] != 1:
-            raise CaseError("the job with the read error must expect status 1")
+        if job["status"] not in (1, "reset"):
+            raise CaseError("the job with the read error must expect status 1 or a reset")
         check_first_reader(jobs, error["job"], tb["rerr_addr"])
     if "write_error" in case:
         error = case["write_error"]
@@ -369,7 +375,7 @@ def build(case, out):
             raise CaseError("write error past the last record")
         tb["werr_addr"] = job["out_base"] + 256 * error["burst"]
         expected = 1 if tb.get("rerr_werr_same_cycle") else 2
-        if job["status"] != expected:
+        if job["status"] not in (expected, "reset"):
             raise CaseError(f"the job with the write error must expect status {expected}")
     tb.setdefault("seed", seed)
     if "timeout_cycles" not in tb:

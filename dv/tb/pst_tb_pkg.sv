@@ -81,10 +81,18 @@ package pst_tb_pkg;
     bit awready_low_at_rerr;
     bit reset_enable;
     longint unsigned reset_at_cycle;
+    int reset_cycles = 5;
     longint unsigned timeout_cycles;
     bit irq_check;
     bit pop_at_end;
     bit random_init;
+    bit irq_sweep;
+    bit push_at_start;
+    bit werr_after_rerr;
+    bit rerr_after_werr;
+    bit pop_spam;
+    bit status_poll;
+    bit w1c_spam;
 
     function void load(string path);
       int fd;
@@ -124,10 +132,18 @@ package pst_tb_pkg;
             reset_enable   = 1;
             reset_at_cycle = value;
           end
+          "reset_cycles": reset_cycles = int'(value);
           "timeout_cycles": timeout_cycles = value;
           "irq_check": irq_check = value != 0;
           "pop_at_end": pop_at_end = value != 0;
           "random_init": random_init = value != 0;
+          "irq_sweep": irq_sweep = value != 0;
+          "push_at_start": push_at_start = value != 0;
+          "werr_after_rerr": werr_after_rerr = value != 0;
+          "rerr_after_werr": rerr_after_werr = value != 0;
+          "pop_spam": pop_spam = value != 0;
+          "status_poll": status_poll = value != 0;
+          "w1c_spam": w1c_spam = value != 0;
           default: tb_fail($sformatf("tb.cfg: unknown key '%s'", key));
         endcase
       end
@@ -136,6 +152,7 @@ package pst_tb_pkg;
       if (read_latency < 1) read_latency = 1;
       if (write_latency < 1) write_latency = 1;
       if (stall_percent > 95) stall_percent = 95;
+      if (reset_cycles < 1) reset_cycles = 1;
     endfunction
   endclass
 

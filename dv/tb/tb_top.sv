@@ -73,6 +73,7 @@ module tb_top;
   string pusher_state = "idle";
   bit reset_done;
   bit era_started;
+  bit irq_masked_watch;
 
   // Assertions stay off until one rising edge in reset has cleared the random start state. The
   // internal reset can start low without an edge, and its flops then clear only on that edge.
@@ -198,11 +199,15 @@ module tb_top;
       .apb_penable     (apb_penable),
       .apb_pwrite      (apb_pwrite),
       .apb_paddr       (apb_paddr),
+      .apb_pwdata      (apb_pwdata),
+      .apb_pstrb       (apb_pstrb),
       .apb_prdata      (apb_prdata),
       .apb_pready      (apb_pready),
       .apb_pslverr     (apb_pslverr),
       .axi_arvalid     (axi_arvalid),
       .axi_arready     (axi_arready),
+      .axi_arid        (axi_arid),
+      .axi_araddr      (axi_araddr),
       .axi_rvalid      (axi_rvalid),
       .axi_rready      (axi_rready),
       .axi_rid         (axi_rid),
@@ -210,6 +215,7 @@ module tb_top;
       .axi_rlast       (axi_rlast),
       .axi_awvalid     (axi_awvalid),
       .axi_awready     (axi_awready),
+      .axi_awaddr      (axi_awaddr),
       .axi_wvalid      (axi_wvalid),
       .axi_wready      (axi_wready),
       .axi_wdata       (axi_wdata),
@@ -225,7 +231,8 @@ module tb_top;
       .csr_unit_start  (u_dut.csr_unit_start),
       .peak_wdma_valid (u_dut.peak_wdma_valid),
       .wdma_peak_ready (u_dut.wdma_peak_ready),
-      .peak_wdma_record(u_dut.peak_wdma_record)
+      .peak_wdma_record(u_dut.peak_wdma_record),
+      .tb_write_error_last(u_memory.write_error_last)
   );
 
   // Cycle count and watchdog
@@ -492,6 +499,15 @@ module tb_top;
       if (status[1] && next.status == STATUS_DONE)
         tb_fail($sformatf(
                 "STATUS aborting while %s runs, expected to finish with status 0", next.name()));
+
+      // A running job counts only its own records, and only those answered OKAY so far
+      if (status_after[0] && status_after[15:8] == next.tag && records > 32'(next.okay_records))
+        tb_fail($sformatf(
+                "RECORDS %0d while %s runs, above the %0d records answered OKAY so far",
+                records,
+                next.name(),
+                next.okay_records
+                ));
     end
     if (!status[0] && !status_after[0]) begin
       if (status_after[15:8] != job.tag)
@@ -566,10 +582,40 @@ module tb_top;
     end
   endtask
 
+  // Back-to-back pops, so that some completions are posted in the cycle of a pop. The pusher gets
+  // the bus every other access while it still has jobs.
+  task automatic collect_spam(input int unsigned era_epoch);
+    logic [31:0] entry;
+
+    while (u_apb.epoch == era_epoch && !(pushing_done && popped == accepted)) begin
+      u_apb.pop_completion(entry);
+      if (u_apb.epoch != era_epoch) return;
+      if (entry[31]) begin
+        void'(scoreboard.completion(entry, tb_cycle));
+        popped++;
+      end else if (entry != 0) begin
+        tb_fail($sformatf("COMPLETION read %08h without the valid bit, expected zero", entry));
+      end
+      if (!pushing_done) repeat (2) @(posedge clk);
+    end
+  endtask
+
   task automatic collector(input int unsigned era_epoch);
     int waited;
     longint unsigned seen_cycle;
 
+    if (config_h.pop_spam) begin
+      collect_spam(era_epoch);
+      return;
+    end
+    if (config_h.status_poll) begin
+      collect_status_poll(era_epoch);
+      return;
+    end
+    if (config_h.w1c_spam) begin
+      collect_w1c_spam(era_epoch);
+      return;
+    end
     if (config_h.pop_at_end) hold_completions(era_epoch);
     forever begin
       if (u_apb.epoch != era_epoch || pushing_done && popped == accepted) return;
@@ -598,10 +644,362 @@ module tb_top;
     join
   endtask
 
+  task automatic push_expect(input pst_tb_job job, input logic [3:0] strobe = 4'hF);
+    bit refused;
+    bit ok;
+
+    u_apb.push_job(job, refused, ok, strobe);
+    if (!ok) tb_fail($sformatf("%s: push cut short by a reset", job.name()));
+    if (refused != (job.status == STATUS_REFUSED))
+      tb_fail($sformatf(
+              "%s: push %s, expected it %s",
+              job.name(),
+              refused ? "refused with PSLVERR" : "accepted",
+              job.status == STATUS_REFUSED ? "refused" : "accepted"
+              ));
+    if (!refused) begin
+      scoreboard.job_pushed(job);
+      accepted++;
+    end
+  endtask
+
+  task automatic wait_for_levels(input logic [31:0] expected, input string what);
+    logic [31:0] levels;
+    forever begin
+      u_apb.read(REG_LEVELS, levels);
+      if (levels == expected) return;
+      repeat (POLL_CYCLES) @(posedge clk);
+    end
+  endtask
+
+  // The head job of a full queue starts one cycle after a pop frees the completion queue, so its
+  // start pulse falls in the setup cycle of the next access. A push there still sees 8 jobs.
+  task automatic run_push_at_start();
+    int unsigned era_epoch = u_apb.epoch;
+    logic [31:0] entry;
+    bit refused;
+    bit ok;
+
+    if (scoreboard.jobs.size() != 2 * QUEUE_DEPTH + 2 ||
+        scoreboard.jobs[2*QUEUE_DEPTH].status != STATUS_REFUSED ||
+        scoreboard.jobs[2*QUEUE_DEPTH+1].status == STATUS_REFUSED)
+      tb_fail("push_at_start: the case must list 16 jobs, then a refused push and its retry");
+    accepted = 0;
+    popped = 0;
+    pushing_done = 0;
+    era_started = 1;
+
+    pusher_state = "filling the completion queue";
+    for (int i = 0; i < QUEUE_DEPTH; i++) push_expect(scoreboard.jobs[i]);
+    wait_for_levels(32'h0000_0800, "LEVELS with 8 completions");
+    pusher_state = "filling the job queue";
+    for (int i = QUEUE_DEPTH; i < 2 * QUEUE_DEPTH; i++) push_expect(scoreboard.jobs[i]);
+    u_apb.read_expect(REG_LEVELS, 32'h0000_0808, "LEVELS with both queues full");
+    u_apb.read_expect(REG_STATUS, '0, "STATUS busy with both queues full", 32'h1);
+
+    pusher_state = "pushing in the start cycle";
+    u_apb.stage_job(scoreboard.jobs[2*QUEUE_DEPTH], ok);
+    u_apb.pop_completion(entry);
+    void'(scoreboard.completion(entry, tb_cycle));
+    popped++;
+    u_apb.push(refused, ok);
+    if (!refused)
+      tb_fail("push in the cycle the head job leaves a full queue: accepted, expected refused");
+    if (config_h.irq_check) check_sticky_irq(IRQ_REFUSED, "the push in the start cycle");
+    u_apb.read_expect(REG_LEVELS, 32'h0000_0707, "LEVELS after the refused push");
+    push_expect(scoreboard.jobs[2*QUEUE_DEPTH+1]);
+    pusher_state = "done";
+    pushing_done = 1;
+    collector(era_epoch);
+  endtask
+
+  // Address rules the port checker leaves out: AWVALID drops for a cycle after each handshake, and
+  // after an error response no address is offered for the first time more than two cycles later
+  // until the next job starts.
+  localparam int ABORT_OFFER_CYCLES = 2;
+  logic ar_offered_q;
+  logic aw_offered_q;
+  logic aw_handshake_q;
+  bit error_open;
+  longint unsigned error_response_cycle;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_offered_q   <= 0;
+      aw_offered_q   <= 0;
+      aw_handshake_q <= 0;
+      error_open = 0;
+    end else begin
+      if (aw_handshake_q && axi_awvalid)
+        tb_fail($sformatf("AWVALID high at %h in the cycle after a handshake", axi_awaddr));
+      if (error_open && tb_cycle > error_response_cycle + ABORT_OFFER_CYCLES) begin
+        if (axi_arvalid && !ar_offered_q)
+          tb_fail($sformatf(
+                  "AR at %h first offered %0d cycles after the error response of cycle %0d",
+                  axi_araddr,
+                  tb_cycle - error_response_cycle,
+                  error_response_cycle
+                  ));
+        if (axi_awvalid && !aw_offered_q)
+          tb_fail($sformatf(
+                  "AW at %h first offered %0d cycles after the error response of cycle %0d",
+                  axi_awaddr,
+                  tb_cycle - error_response_cycle,
+                  error_response_cycle
+                  ));
+      end
+      if (u_dut.csr_unit_start) error_open = 0;
+      if (!error_open && (axi_rvalid && axi_rready && axi_rresp != 2'b00 ||
+                          axi_bvalid && axi_bready && axi_bresp != 2'b00)) begin
+        error_open = 1;
+        error_response_cycle = tb_cycle;
+      end
+      ar_offered_q   <= axi_arvalid && !axi_arready;
+      aw_offered_q   <= axi_awvalid && !axi_awready;
+      aw_handshake_q <= axi_awvalid && axi_awready;
+    end
+  end
+
+  // STATUS read back to back, with LEVELS and the completions every eighth read. The read returns
+  // the state of its setup cycle, one before the access edge. Aborting must be set from two cycles
+  // after the error response at the latest, and never before it.
+  task automatic collect_status_poll(input int unsigned era_epoch);
+    logic [31:0] status;
+    logic [31:0] levels;
+    logic [31:0] entry;
+    longint unsigned setup_cycle;
+    int reads = 0;
+
+    while (u_apb.epoch == era_epoch && !(pushing_done && popped == accepted)) begin
+      u_apb.read(REG_STATUS, status);
+      if (u_apb.epoch != era_epoch) return;
+      setup_cycle = tb_cycle - 1;
+      if (status[31:16] != 0 || status[7:2] != 0 || status[1] && !status[0])
+        tb_fail($sformatf("STATUS read %08h, aborting without busy or stray bits", status));
+      if (status[1] && !(error_open && setup_cycle > error_response_cycle))
+        tb_fail($sformatf("STATUS aborting in cycle %0d with no error response before it",
+                          setup_cycle));
+      if (status[0] && !status[1] && error_open && setup_cycle >= error_response_cycle + 2)
+        tb_fail($sformatf(
+                "STATUS busy but not aborting in cycle %0d, after the error response of cycle %0d",
+                setup_cycle,
+                error_response_cycle
+                ));
+
+      reads++;
+      if (reads % 8 == 0) begin
+        u_apb.read(REG_LEVELS, levels);
+        if (u_apb.epoch != era_epoch) return;
+        repeat (levels[11:8]) begin
+          u_apb.pop_completion(entry);
+          if (u_apb.epoch != era_epoch) return;
+          void'(scoreboard.completion(entry, tb_cycle));
+          popped++;
+        end
+      end
+      if (!pushing_done) repeat (2) @(posedge clk);
+    end
+  endtask
+
+  // irq rises counted for the W1C run
+  int irq_rises;
+  logic irq_seen_q;
+
+  always @(negedge clk) begin
+    if (irq === 1'b1 && !irq_seen_q) irq_rises++;
+    irq_seen_q <= irq === 1'b1;
+  end
+
+  // W1C of job_aborted written back to back with only that cause enabled, so that an abort may
+  // land on a clear. The new event must win, so every aborted job shows on irq.
+  task automatic collect_w1c_spam(input int unsigned era_epoch);
+    logic [31:0] levels;
+    logic [31:0] entry;
+    int writes = 0;
+    int aborted = 0;
+
+    irq_enable = 3'b010;
+    u_apb.write(REG_IRQ_ENABLE, 32'(irq_enable));
+    irq_rises = 0;
+    while (u_apb.epoch == era_epoch && !(pushing_done && popped == accepted)) begin
+      u_apb.write(REG_IRQ_STATUS, 32'(1) << IRQ_ABORTED);
+      if (u_apb.epoch != era_epoch) return;
+      writes++;
+      if (writes % 8 == 0) begin
+        u_apb.read(REG_LEVELS, levels);
+        if (u_apb.epoch != era_epoch) return;
+        repeat (levels[11:8]) begin
+          u_apb.pop_completion(entry);
+          if (u_apb.epoch != era_epoch) return;
+          void'(scoreboard.completion(entry, tb_cycle));
+          popped++;
+          if (entry[9:8] != STATUS_DONE) aborted++;
+          if (irq_rises < aborted)
+            tb_fail($sformatf(
+                    "irq rose %0d times for %0d aborted jobs with only job_aborted enabled",
+                    irq_rises,
+                    aborted
+                    ));
+        end
+      end
+      if (!pushing_done) repeat (2) @(posedge clk);
+    end
+    if (irq_rises != aborted)
+      tb_fail($sformatf("irq rose %0d times for %0d aborted jobs", irq_rises, aborted));
+  endtask
+
+  // Masked causes never raise irq
+  always @(negedge clk)
+    if (irq_masked_watch && irq !== 1'b0)
+      tb_fail($sformatf("irq %b while IRQ_ENABLE is zero", irq));
+
+  task automatic irq_expect(input logic expected, input string what);
+    if (irq !== expected) tb_fail($sformatf("irq %b %s, expected %b", irq, what, expected));
+  endtask
+
+  task automatic irq_status_expect(input logic [2:0] expected, input string what);
+    logic [31:0] status;
+    read_irq_status(status);
+    if (status !== 32'(expected))
+      tb_fail($sformatf("IRQ_STATUS %08h %s, expected %08h", status, what, 32'(expected)));
+  endtask
+
+  // irq keeps the old causes and enables in the access cycle and follows the write one cycle later
+  task automatic write_irq_checked(input logic [7:0] address, input logic [31:0] data,
+                                   input logic [3:0] strobe, input logic [2:0] status_before,
+                                   input logic [2:0] status_after, input string what);
+    logic [2:0] enable_before = irq_enable;
+
+    if (address == REG_IRQ_ENABLE && strobe[0]) irq_enable = data[2:0];
+    u_apb.write(address, data, strobe);
+    irq_expect(|(status_before & enable_before), {"in the access cycle of ", what});
+    @(negedge clk);
+    irq_expect(|(status_after & irq_enable), {"in the cycle after ", what});
+    irq_status_expect(status_after, {"after ", what});
+    u_apb.read_expect(REG_IRQ_ENABLE, 32'(irq_enable), {"IRQ_ENABLE after ", what});
+  endtask
+
+  task automatic check_staging(input string what);
+    for (int offset = REG_REF_BASE_LO; offset <= REG_TAG; offset += 4)
+      u_apb.read_expect(8'(offset), u_apb.staged[offset], $sformatf(
+                        "staging register %02h %s", offset, what));
+  endtask
+
+  function automatic bit mapped(input logic [7:0] address);
+    return address <= REG_CONFIG || address >= REG_REF_BASE_LO && address <= REG_TAG ||
+        address >= REG_PUSH && address <= REG_IRQ_ENABLE;
+  endfunction
+
+  // Causes, enables, strobes and clears of the interrupt, with the block idle so that nothing but
+  // the accesses changes IRQ_STATUS
+  task automatic run_irq_sweep();
+    logic [7:0] read_only[6] = '{REG_ID, REG_CONFIG, REG_LEVELS, REG_STATUS, REG_RECORDS,
+                                 REG_COMPLETION};
+    logic [2:0] status = 3'b000;
+    logic [31:0] levels;
+    logic [31:0] state;
+    logic [31:0] records;
+    logic [31:0] entry;
+    bit refused;
+    bit ok;
+
+    accepted = 0;
+    popped = 0;
+    pushing_done = 0;
+    era_started = 1;
+    write_irq_checked(REG_IRQ_ENABLE, '0, 4'hF, status, status, "IRQ_ENABLE of zero");
+    irq_masked_watch = 1;
+
+    // Jobs, each push with other strobes
+    pusher_state = "pushing";
+    foreach (scoreboard.jobs[i]) begin
+      push_expect(scoreboard.jobs[i], 4'(i));
+      if (scoreboard.jobs[i].status == STATUS_REFUSED) status[IRQ_REFUSED] = 1;
+      else if (scoreboard.jobs[i].status != STATUS_DONE) status[IRQ_ABORTED] = 1;
+      check_staging("after a push");
+    end
+    pusher_state = "done";
+    pushing_done = 1;
+    if (accepted == 0 || accepted > QUEUE_DEPTH || !status[IRQ_REFUSED] || !status[IRQ_ABORTED])
+      tb_fail("irq_sweep: the case must have 1 to 8 jobs that run, one aborted, and a refused push");
+    wait_for_levels(32'(accepted) << 8, "LEVELS with every job completed");
+    status[IRQ_COMPLETION] = 1;
+    irq_status_expect(status, "with every job completed");
+    u_apb.read(REG_LEVELS, levels);
+    u_apb.read(REG_STATUS, state);
+    u_apb.read(REG_RECORDS, records);
+
+    // Writes to read-only and unmapped addresses change nothing
+    foreach (read_only[i]) begin
+      u_apb.write(read_only[i], '1);
+      u_apb.write(read_only[i], '0);
+    end
+    u_apb.read_expect(REG_PUSH, '0, "PUSH");
+    for (int address = 0; address < 256; address += 4) begin
+      if (mapped(8'(address))) continue;
+      u_apb.write(8'(address), '1);
+      u_apb.read_expect(8'(address), '0, $sformatf("unmapped %02h", address));
+    end
+    u_apb.read_expect(REG_LEVELS, levels, "LEVELS after writes to read-only and unmapped addresses");
+    u_apb.read_expect(REG_STATUS, state, "STATUS after writes to read-only and unmapped addresses");
+    u_apb.read_expect(REG_RECORDS, records, "RECORDS after writes to read-only and unmapped addresses");
+    u_apb.read_expect(REG_ID, ID_VALUE, "ID after writes");
+    u_apb.read_expect(REG_CONFIG, CONFIG_VALUE, "CONFIG after writes");
+    check_staging("after writes to read-only and unmapped addresses");
+    irq_status_expect(status, "after writes to read-only and unmapped addresses");
+    irq_masked_watch = 0;
+
+    // Each enable alone and together
+    for (int enable = 1; enable < 8; enable++)
+      write_irq_checked(REG_IRQ_ENABLE, 32'(enable), 4'hF, status, status, $sformatf(
+                        "IRQ_ENABLE %03b", enable));
+    write_irq_checked(REG_IRQ_ENABLE, '0, 4'h0, status, status, "IRQ_ENABLE of zero with PSTRB 0");
+
+    // Clears that must not clear
+    write_irq_checked(REG_IRQ_STATUS, 32'h7, 4'b1110, status, status, "W1C of ones with PSTRB[0] low");
+    write_irq_checked(REG_IRQ_STATUS, 32'h1, 4'hF, status, status, "W1C of the completion bit");
+    write_irq_checked(REG_IRQ_STATUS, 32'h0, 4'hF, status, status, "IRQ_STATUS write of zero");
+
+    // Each sticky cause with only its own enable, cleared by its own bit
+    for (int cause = IRQ_ABORTED; cause <= IRQ_REFUSED; cause++) begin
+      write_irq_checked(REG_IRQ_ENABLE, 32'(1) << cause, 4'hF, status, status, $sformatf(
+                        "IRQ_ENABLE of cause %0d alone", cause));
+      write_irq_checked(REG_IRQ_STATUS, 32'hFFFF_FFF8 | 32'(1) << cause, 4'b0001, status,
+                        status & ~(3'(1) << cause), $sformatf("W1C of cause %0d", cause));
+      status[cause] = 0;
+    end
+
+    // Completion pending holds until the last pop
+    write_irq_checked(REG_IRQ_ENABLE, 32'h1, 4'hF, status, status, "IRQ_ENABLE of completions");
+    for (int i = 0; i < accepted; i++) begin
+      u_apb.pop_completion(entry);
+      void'(scoreboard.completion(entry, tb_cycle));
+      popped++;
+      @(negedge clk);
+      irq_expect(popped < accepted, $sformatf("after %0d of %0d completions were popped", popped,
+                                              accepted));
+    end
+    status[IRQ_COMPLETION] = 0;
+    irq_status_expect(status, "with the completion queue empty");
+
+    // A refused push while idle leaves the queue alone and raises irq one cycle later
+    write_irq_checked(REG_IRQ_ENABLE, 32'h4, 4'hF, status, status, "IRQ_ENABLE of refusals");
+    u_apb.write(REG_LINES, '0);
+    u_apb.staged[REG_LINES] = '0;
+    u_apb.push(refused, ok, 4'h0, '0);
+    if (!refused) tb_fail("push with L = 0: accepted, expected refused");
+    irq_expect(0, "in the access cycle of a refused push");
+    @(negedge clk);
+    irq_expect(1, "in the cycle after a refused push");
+    u_apb.read_expect(REG_LEVELS, '0, "LEVELS after a refused push while idle");
+    status[IRQ_REFUSED] = 1;
+    write_irq_checked(REG_IRQ_STATUS, 32'h4, 4'hF, status, 3'b000, "W1C of the refusal");
+  endtask
+
   task automatic reset_process();
     while (tb_cycle < config_h.reset_at_cycle || !era_started) @(posedge clk);
-    tb_info("reset asserted");
-    apply_reset(RESET_CYCLES);
+    tb_info({"reset asserted. ", u_memory.pending()});
+    apply_reset(config_h.reset_cycles);
     register_check();
     reset_done = 1;
   endtask
@@ -667,7 +1065,9 @@ module tb_top;
       join_none
     end
 
-    run_era(0);
+    if (config_h.irq_sweep) run_irq_sweep();
+    else if (config_h.push_at_start) run_push_at_start();
+    else run_era(0);
     if (config_h.reset_enable) begin
       wait (reset_done);
       @(posedge clk);
@@ -675,6 +1075,13 @@ module tb_top;
     end
 
     final_check();
+    if ((config_h.werr_after_rerr || config_h.rerr_after_werr) &&
+        !(u_memory.rerr_given && u_memory.werr_given))
+      tb_fail($sformatf(
+              "second error never given: read error %b, write error %b",
+              u_memory.rerr_given,
+              u_memory.werr_given
+              ));
     scoreboard.final_check();
     scoreboard.write_figures({dir, "/figures.txt"});
     $display("PASS %s", case_name);
