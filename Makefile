@@ -106,8 +106,12 @@ elab-%:
 
 # Tests
 
-test: $(call test_results,$(SIMS))
+test: $(call test_results,$(SIMS)) | model-test
 	@$(RUN_TEST) --summary $(KNOWN_ISSUES) $^
+
+# The reference model's own checks against hand-worked values
+model-test:
+	python3 dv/model/test_model.py
 
 unit_base = $(patsubst pst_%,%,$(1))
 unit_dut = $(if $(wildcard rtl/pst_$(call unit_base,$(1)).sv),pst_$(call unit_base,$(1)))
@@ -307,6 +311,4 @@ clean:
 
 FORCE:
 
-PHONY_PNR := pnr pnr-synth $(addprefix pnr-,$(PNR_DESIGNS))
-
-.PHONY: all help lint elab test coverage formal synth $(PHONY_PNR) mutants mutants-draw clean FORCE
+.PHONY: all help lint elab test model-test coverage formal synth $(PHONY_PNR) mutants mutants-draw clean FORCE
