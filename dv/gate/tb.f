@@ -1,0 +1,9 @@
+rtl/pst_pkg.sv
+dv/checkers/pst_top_checker.sv
+dv/gate/pst_top_gate_bind.sv
+dv/gate/fakeram_256x128.sv
+dv/gate/fakeram_64x22.sv
+dv/tb/pst_tb_pkg.sv
+dv/tb/pst_tb_apb_driver.sv
+dv/tb/pst_tb_axi_memory.sv
+dv/gate/tb_gate.sv
