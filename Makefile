@@ -23,6 +23,7 @@ export TEST_TIMEOUT
 
 include tools/tools.mk
 include tools/pnr.mk
+include tools/gate.mk
 
 # Design
 TOP := pst_top
@@ -284,6 +285,79 @@ $(BUILD)/pnr/%/route.v: $(BUILD)/pnr/%/synth.v $(PNR_DEPS)
 $(BUILD)/pnr/%/figures.txt: $(BUILD)/pnr/%/route.v scripts/pnr_figures.py
 	@python3 scripts/pnr_figures.py --design $* --flow $(@D)/flow > $@.tmp || { cat $@.tmp; rm -f $@.tmp; exit 1; }
 	@mv $@.tmp $@
+
+# Gate level and equivalence
+
+# Each routed netlist, and the reduced top's netlist from synthesis for layout, is proved equal to
+# the RTL at the same parameters. The checker runs in the result's own folder with its inputs in
+# in/, as hard links because it refuses paths through symbolic links.
+EQ_NETLISTS ?= top/synth $(foreach d,$(PNR_DESIGNS),$(d)/route)
+EQ_RESULTS := $(foreach n,$(EQ_NETLISTS),$(BUILD)/equivalence/$(subst /,-,$(n)).result)
+eq_design = $(firstword $(subst -, ,$(1)))
+eq_kind = $(lastword $(subst -, ,$(1)))
+
+pnr-equivalence: $(EQ_RESULTS)
+	@passed=0; failed=0; \
+	for r in $^; do \
+	  name=$$(basename $${r%.result}); \
+	  echo "$$(cat $$r) $$name ($$(cat $${r%.result}/seconds) s)"; \
+	  if [ "$$(cat $$r)" = PASS ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "pnr-equivalence: $$passed proved, $$failed failed"; [ $$failed -eq 0 ]
+
+$(BUILD)/equivalence/%/ref.v: $(RTL_DEPS) tools/gate.mk
+	@mkdir -p $(@D)
+	@if ! $(call eq_ref_run,$@,$(RTL_F),$(pnr_top_$*),$(pnr_params_$*),$(foreach m,$(MACROS),$(LIB_DIR)/$(m).lib),$(MACROS),$(pnr_keep_$*)) \
+	  > $(@D)/ref.log 2>&1; then cat $(@D)/ref.log; rm -f $@; exit 1; fi
+	@findings=$$($(call eq_ref_findings,$@.findings)); \
+	if [ -n "$$findings" ]; then echo "$$findings"; rm -f $@; echo "reference of $*: findings above"; exit 1; fi
+
+# A run that does not prove equality leaves FAIL with the checker's reason
+$(BUILD)/equivalence/%.result: $$(BUILD)/equivalence/$$(call eq_design,$$*)/ref.v \
+  $$(BUILD)/pnr/$$(call eq_design,$$*)/$$(call eq_kind,$$*).v tools/gate.mk
+	@rm -rf $(basename $@) $@
+	@mkdir -p $(basename $@)/in
+	@ln $< $(basename $@)/in/ref.v
+	@ln $<.boxes $(basename $@)/in/ref.v.boxes
+	@ln $(word 2,$^) $(basename $@)/in/net.v
+	@cp -rl $(BUILD)/pnr/$(call eq_design,$*)/stages $(basename $@)/in/stages
+	@$(call eq_job,$(basename $@),$(pnr_top_$(call eq_design,$*)),$(SYNTH_LIBS),clk)
+	@echo "equivalence of $*: $(basename $@)/run.log"
+	@start=$$(date +%s); \
+	if ($(call eq_run,$(basename $@))) > $(basename $@)/run.log 2>&1; then code=0; else code=$$?; fi; \
+	echo $$(( $$(date +%s) - start )) > $(basename $@)/seconds; \
+	$(call eq_verdict,$$code) > $@; echo "$$(cat $@) $*"
+
+# One case of the reduced top on its netlist from synthesis for layout, then the reset check from X.
+# The case is first run on the RTL at the same size, so a fault of the testbench or of the resized
+# model shows there and not as a netlist fault.
+GATE_DESIGN ?= top
+GATE_NETLIST ?= $(BUILD)/pnr/$(GATE_DESIGN)/synth.v
+GATE_CASE ?= dv/gate/reduced_small.json
+GATE_DIR := $(BUILD)/gate/$(GATE_DESIGN)
+GATE_DEPS := $(wildcard dv/gate/*) $(TB_DEPS) $(MODEL_DEPS) tools/gate.mk
+gate_gen = python3 dv/gate/reduced.py gen --sizes "$(pnr_params_$(GATE_DESIGN))" $(GATE_CASE) --out $(1)
+gate_check = python3 dv/gate/reduced.py check --sizes "$(pnr_params_$(GATE_DESIGN))" $(GATE_CASE) --out $(1)
+GATE_RESULTS := $(addprefix $(GATE_DIR)/,rtl-case.result netlist-case.result netlist-reset.result)
+
+pnr-gate: $(GATE_RESULTS)
+	@$(RUN_TEST) --summary /dev/null $^
+
+$(GATE_DIR)/rtl-case.result: $(GATE_DEPS) $(RTL_DEPS)
+	@$(RUN_TEST) $@ gate 'GEN=$(call gate_gen,$(basename $@))' \
+	  'SIM=$(call gate_rtl_run,dv/gate/tb.f,tb_gate,$(SEED),$(pnr_params_$(GATE_DESIGN)),+dir=$(basename $@))' \
+	  'CHECK=$(call gate_check,$(basename $@))'
+
+$(GATE_DIR)/netlist-case.result: $(GATE_NETLIST) $(GATE_DEPS)
+	@$(RUN_TEST) $@ gate 'GEN=$(call gate_gen,$(basename $@))' \
+	  'SIM=$(call gate_sim_run,$(GATE_NETLIST),dv/gate/tb.f,tb_gate,$(SEED),+dir=$(basename $@))' \
+	  'CHECK=$(call gate_check,$(basename $@))'
+
+# Four states and no random start, so every flop that reset does not set stays X
+$(GATE_DIR)/netlist-reset.result: $(GATE_NETLIST) $(GATE_DEPS)
+	@$(RUN_TEST) $@ reset 'SIM=$(call gate_sim_run,$(GATE_NETLIST),dv/gate/reset.f,tb_reset,$(SEED),)'
+
+.PHONY: pnr-equivalence pnr-gate
 
 # Mutants
 
