@@ -291,6 +291,8 @@ $(BUILD)/pnr/%/figures.txt: $(BUILD)/pnr/%/route.v scripts/pnr_figures.py
 # Each routed netlist, and the reduced top's netlist from synthesis for layout, is proved equal to
 # the RTL at the same parameters. The checker runs in the result's own folder with its inputs in
 # in/, as hard links because it refuses paths through symbolic links.
+# NETLIST_BUILD names another build's layout folder, whose netlists are then taken as they are.
+NETLIST_BUILD ?= $(BUILD)/pnr
 EQ_NETLISTS ?= top/synth $(foreach d,$(PNR_DESIGNS),$(d)/route)
 EQ_RESULTS := $(foreach n,$(EQ_NETLISTS),$(BUILD)/equivalence/$(subst /,-,$(n)).result)
 eq_design = $(firstword $(subst -, ,$(1)))
@@ -314,13 +316,13 @@ $(BUILD)/equivalence/%/ref.v: $(RTL_DEPS) tools/gate.mk
 
 # A run that does not prove equality leaves FAIL with the checker's reason
 $(BUILD)/equivalence/%.result: $$(BUILD)/equivalence/$$(call eq_design,$$*)/ref.v \
-  $$(BUILD)/pnr/$$(call eq_design,$$*)/$$(call eq_kind,$$*).v tools/gate.mk
+  $$(NETLIST_BUILD)/$$(call eq_design,$$*)/$$(call eq_kind,$$*).v tools/gate.mk
 	@rm -rf $(basename $@) $@
 	@mkdir -p $(basename $@)/in
 	@ln $< $(basename $@)/in/ref.v
 	@ln $<.boxes $(basename $@)/in/ref.v.boxes
 	@ln $(word 2,$^) $(basename $@)/in/net.v
-	@cp -rl $(BUILD)/pnr/$(call eq_design,$*)/stages $(basename $@)/in/stages
+	@cp -rl $(NETLIST_BUILD)/$(call eq_design,$*)/stages $(basename $@)/in/stages
 	@$(call eq_job,$(basename $@),$(pnr_top_$(call eq_design,$*)),$(SYNTH_LIBS),clk)
 	@echo "equivalence of $*: $(basename $@)/run.log"
 	@start=$$(date +%s); \
@@ -328,17 +330,18 @@ $(BUILD)/equivalence/%.result: $$(BUILD)/equivalence/$$(call eq_design,$$*)/ref.
 	echo $$(( $$(date +%s) - start )) > $(basename $@)/seconds; \
 	$(call eq_verdict,$$code) > $@; echo "$$(cat $@) $*"
 
-# One case of the reduced top on its netlist from synthesis for layout, then the reset check from X.
-# The case is first run on the RTL at the same size, so a fault of the testbench or of the resized
-# model shows there and not as a netlist fault.
+# One case of the reduced top on its netlists, from synthesis for layout and routed, and the reset
+# check from X on each. The case is first run on the RTL at the same size, so a fault of the
+# testbench or of the resized model shows there and not as a netlist fault.
 GATE_DESIGN ?= top
-GATE_NETLIST ?= $(BUILD)/pnr/$(GATE_DESIGN)/synth.v
+GATE_NETLISTS ?= synth route
 GATE_CASE ?= dv/gate/reduced_small.json
 GATE_DIR := $(BUILD)/gate/$(GATE_DESIGN)
 GATE_DEPS := $(wildcard dv/gate/*) $(TB_DEPS) $(MODEL_DEPS) tools/gate.mk
 gate_gen = python3 dv/gate/reduced.py gen --sizes "$(pnr_params_$(GATE_DESIGN))" $(GATE_CASE) --out $(1)
 gate_check = python3 dv/gate/reduced.py check --sizes "$(pnr_params_$(GATE_DESIGN))" $(GATE_CASE) --out $(1)
-GATE_RESULTS := $(addprefix $(GATE_DIR)/,rtl-case.result netlist-case.result netlist-reset.result)
+GATE_RESULTS := $(GATE_DIR)/rtl-case.result \
+  $(foreach n,$(GATE_NETLISTS),$(GATE_DIR)/$(n)-case.result $(GATE_DIR)/$(n)-reset.result)
 
 pnr-gate: $(GATE_RESULTS)
 	@$(RUN_TEST) --summary /dev/null $^
@@ -348,14 +351,14 @@ $(GATE_DIR)/rtl-case.result: $(GATE_DEPS) $(RTL_DEPS)
 	  'SIM=$(call gate_rtl_run,dv/gate/tb.f,tb_gate,$(SEED),$(pnr_params_$(GATE_DESIGN)),+dir=$(basename $@))' \
 	  'CHECK=$(call gate_check,$(basename $@))'
 
-$(GATE_DIR)/netlist-case.result: $(GATE_NETLIST) $(GATE_DEPS)
+$(GATE_DIR)/%-case.result: $(NETLIST_BUILD)/$(GATE_DESIGN)/%.v $(GATE_DEPS)
 	@$(RUN_TEST) $@ gate 'GEN=$(call gate_gen,$(basename $@))' \
-	  'SIM=$(call gate_sim_run,$(GATE_NETLIST),dv/gate/tb.f,tb_gate,$(SEED),+dir=$(basename $@))' \
+	  'SIM=$(call gate_sim_run,$<,dv/gate/tb.f,tb_gate,$(SEED),+dir=$(basename $@))' \
 	  'CHECK=$(call gate_check,$(basename $@))'
 
 # Four states and no random start, so every flop that reset does not set stays X
-$(GATE_DIR)/netlist-reset.result: $(GATE_NETLIST) $(GATE_DEPS)
-	@$(RUN_TEST) $@ reset 'SIM=$(call gate_sim_run,$(GATE_NETLIST),dv/gate/reset.f,tb_reset,$(SEED),)'
+$(GATE_DIR)/%-reset.result: $(NETLIST_BUILD)/$(GATE_DESIGN)/%.v $(GATE_DEPS)
+	@$(RUN_TEST) $@ reset 'SIM=$(call gate_sim_run,$<,dv/gate/reset.f,tb_reset,$(SEED),)'
 
 .PHONY: pnr-equivalence pnr-gate
 
