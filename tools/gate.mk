@@ -5,6 +5,7 @@ EQ_REF_TOOL ?= gatesyn
 GATE_SIM_TOOL ?= poppy
 EQ_BUDGET_S ?= 1800
 EQ_THREADS ?= 2
+EQ_RSS_GB ?= 5
 eq_empty :=
 eq_space := $(eq_empty) $(eq_empty)
 eq_comma := ,
@@ -44,6 +45,7 @@ eq_job = { \
   echo "hints: ['in/stages']"; \
   echo "threads: $(EQ_THREADS)"; \
   echo "budget_wall_s: $(EQ_BUDGET_S)"; \
+  echo "budget_rss_gb: $(EQ_RSS_GB)"; \
   echo "report_json: report.json"; \
   echo "log_file: eq.log"; \
   } > $(1)/job.yaml
