@@ -17,6 +17,7 @@ dv/checkers/pst_peak_bind.sv
 dv/checkers/pst_wdma_checker.sv
 dv/checkers/pst_wdma_bind.sv
 dv/checkers/pst_top_checker.sv
+dv/checkers/pst_latency_checker.sv
 dv/checkers/pst_top_bind.sv
 dv/tb/pst_tb_pkg.sv
 dv/tb/pst_tb_apb_driver.sv
