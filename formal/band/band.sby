@@ -2,24 +2,29 @@
 prove
 cover
 progress
+reach
 
 [options]
 prove: mode prove
 prove: depth 12
 cover: mode cover
 cover: depth 80
-progress: mode bmc
-progress: depth 128
+progress: mode prove
+progress: depth 12
+reach: mode cover
+reach: depth 70
 
 [engines]
 prove: smtbmc yices
 cover: smtbmc yices
-progress: abc bmc3
+progress: smtbmc yices
+reach: smtbmc yices
 
 [script]
 prove: read_slang -G PROGRESS=0 pst_pkg.sv pst_ram_sp.sv pst_band_window.sv pst_band_dispatch.sv pst_band_load.sv pst_band.sv formal_band.sv --top formal_band
 cover: read_slang -G PROGRESS=0 pst_pkg.sv pst_ram_sp.sv pst_band_window.sv pst_band_dispatch.sv pst_band_load.sv pst_band.sv formal_band.sv --top formal_band
 progress: read_slang -G PROGRESS=1 pst_pkg.sv pst_ram_sp.sv pst_band_window.sv pst_band_dispatch.sv pst_band_load.sv pst_band.sv formal_band.sv --top formal_band
+reach: read_slang -G PROGRESS=1 pst_pkg.sv pst_ram_sp.sv pst_band_window.sv pst_band_dispatch.sv pst_band_load.sv pst_band.sv formal_band.sv --top formal_band
 prep -flatten -top formal_band
 async2sync
 dffunmap

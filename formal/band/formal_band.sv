@@ -5,8 +5,16 @@
 // with the last flag on the line's last word, and none during the abort. A point counts as
 // dispatched at the band's dispatch decision and stays in flight until its last load word leaves
 // the array port. The auxiliary invariants at the end tie the harness's counters to the band's own
-// state, so that induction closes. With PROGRESS set, the line source answers within bounds, a
-// free array is always ready and no abort comes, and the time between dispatches is bounded.
+// state, so that induction closes.
+//
+// With PROGRESS set, the line source answers within bounds, a free array is always ready and no
+// abort comes, and the time between dispatches is bounded. Those traces are a subset of the ones
+// above, so the properties and invariants proved without PROGRESS are taken as assumptions there.
+// The progress bound closes by induction through a cost, the cycles still needed for the next
+// dispatch at most, which falls by one in every cycle the point waits.
+// Proved without PROGRESS, assumed with it
+`define BAND_FACT(expr) if (PROGRESS == 0) assert (expr); else assume (expr)
+
 module formal_band
   import pst_pkg::LINES_W, pst_pkg::SAMPLES_W, pst_pkg::AXI_DATA_W, pst_pkg::LOAD_LATENCY,
     pst_pkg::pst_job_t, pst_pkg::pst_stream_e, pst_pkg::STREAM_SEARCH, pst_pkg::pst_line_t,
@@ -299,15 +307,15 @@ module formal_band
   endfunction
 
   // Properties
-  if (PROGRESS == 0) begin : g_properties
+  begin : g_properties
     always_ff @(posedge clk) begin
       if (!init_q) begin
         // Each grid point dispatched once, in raster order
-        assert (!(take[0] && take[1]));
+        `BAND_FACT(!(take[0] && take[1]));
         for (int array = 0; array < ARRAYS; array++) begin
           if (take[array]) begin
-            assert (running && band_corr_beat && corr_band_ready[array] && !in_flight_q[array]);
-            assert (int'(filled_q[1]) > need(
+            `BAND_FACT(running && band_corr_beat && corr_band_ready[array] && !in_flight_q[array]);
+            `BAND_FACT(int'(filled_q[1]) > need(
                 2 * next_j, 1
             ) && int'(filled_q[0]) > need(
                 2 * next_j, 0
@@ -315,59 +323,59 @@ module formal_band
           end
         end
         if (take[1]) begin
-          assert (!(corr_band_ready[0] && !in_flight_q[0]));
+          `BAND_FACT(!(corr_band_ready[0] && !in_flight_q[0]));
         end
         if (|take) begin
-          assert (points_left);
-          assert (int'(u_band.u_dispatch.next_point.index) == int'(dispatched_q));
-          assert (int'(u_band.u_dispatch.next_point.grid_x) == next_i);
-          assert (int'(u_band.u_dispatch.next_point.grid_y) == next_j);
-          assert (u_band.u_dispatch.next_point.last == (int'(dispatched_q) == POINTS - 1));
+          `BAND_FACT(points_left);
+          `BAND_FACT(int'(u_band.u_dispatch.next_point.index) == int'(dispatched_q));
+          `BAND_FACT(int'(u_band.u_dispatch.next_point.grid_x) == next_i);
+          `BAND_FACT(int'(u_band.u_dispatch.next_point.grid_y) == next_j);
+          `BAND_FACT(u_band.u_dispatch.next_point.last == (int'(dispatched_q) == POINTS - 1));
         end
         if (band_csr_idle) begin
-          assert (in_flight_q == '0);
+          `BAND_FACT(in_flight_q == '0);
           if (started_q && !aborted_q && !csr_unit_start) begin
-            assert (int'(dispatched_q) == POINTS);
+            `BAND_FACT(int'(dispatched_q) == POINTS);
           end
         end
 
         // The arrays see the dispatched point on every line
         for (int array = 0; array < ARRAYS; array++) begin
           if (band_corr_line_valid[array]) begin
-            assert (in_flight_q[array]);
-            assert (band_corr_line[array].first == (lines_seen_q[array] == '0));
-            assert (band_corr_line[array].last
+            `BAND_FACT(in_flight_q[array]);
+            `BAND_FACT(band_corr_line[array].first == (lines_seen_q[array] == '0));
+            `BAND_FACT(band_corr_line[array].last
                     == (int'(lines_seen_q[array]) == int'(KERNEL_LINES) - 1));
-            assert (band_corr_line[array].point.index == 14'(point_q[array]));
-            assert (band_corr_line[array].point.grid_x == 7'(point_q[array][1:0]));
-            assert (band_corr_line[array].point.grid_y == 7'(point_q[array][4:2]));
-            assert (band_corr_line[array].point.last == (int'(point_q[array]) == POINTS - 1));
+            `BAND_FACT(band_corr_line[array].point.index == 14'(point_q[array]));
+            `BAND_FACT(band_corr_line[array].point.grid_x == 7'(point_q[array][1:0]));
+            `BAND_FACT(band_corr_line[array].point.grid_y == 7'(point_q[array][4:2]));
+            `BAND_FACT(band_corr_line[array].point.last == (int'(point_q[array]) == POINTS - 1));
           end
         end
 
         // No refill of a line in use
         if (fill_fire && running) begin
-          assert (line_free(int'(filled_q[stream]), stream));
+          `BAND_FACT(line_free(int'(filled_q[stream]), stream));
         end
         if (req_fire && running) begin
-          assert (line_free(int'(band_rdma_req_line), req_stream));
-          assert (int'(band_rdma_req_line) == int'(requested_q[req_stream]));
-          assert (int'(band_rdma_req_line) < lines);
+          `BAND_FACT(line_free(int'(band_rdma_req_line), req_stream));
+          `BAND_FACT(int'(band_rdma_req_line) == int'(requested_q[req_stream]));
+          `BAND_FACT(int'(band_rdma_req_line) < lines);
         end
 
         // Loads of a dispatched point end within LOAD_BOUND cycles, one line per beat
         for (int array = 0; array < ARRAYS; array++) begin
           if (in_flight_q[array]) begin
-            assert (int'(age_q[array]) + 1 <= LOAD_BOUND);
+            `BAND_FACT(int'(age_q[array]) + 1 <= LOAD_BOUND);
           end
           if (band_corr_line_valid[array]) begin
-            assert (phase == int'(LOAD_LATENCY) + array * int'(SEG_WORDS));
-            assert (int'(age_q[array]) + 1
+            `BAND_FACT(phase == int'(LOAD_LATENCY) + array * int'(SEG_WORDS));
+            `BAND_FACT(int'(age_q[array]) + 1
                     == int'(lines_seen_q[array]) * BEAT + int'(LOAD_LATENCY)
                        + array * int'(SEG_WORDS));
           end
           if (load_done[array]) begin
-            assert (int'(lines_seen_q[array]) == int'(KERNEL_LINES));
+            `BAND_FACT(int'(lines_seen_q[array]) == int'(KERNEL_LINES));
           end
         end
       end
@@ -377,7 +385,7 @@ module formal_band
   // Progress under a prompt line source and ready arrays
   localparam int REQUEST_BOUND = 4;
   localparam int FILL_GAP_BOUND = 4;
-  localparam int DISPATCH_BOUND = 64;
+  localparam int DISPATCH_BOUND = 100;
 
   logic [2:0] request_wait_q;
   logic [2:0] fill_wait_q     [2];
@@ -415,25 +423,100 @@ module formal_band
       end
     end
 
+    // Cycles still needed for the next dispatch at most, which falls by one in every cycle. Each
+    // missing beat of a needed line costs FILL_GAP_BOUND, each needed line not yet requested
+    // REQUEST_BOUND + 1, and the wait for the beat BEAT + 3. A row change with two lines missing
+    // in each stream costs 100, hence DISPATCH_BOUND.
+    int   next_line        [2];
+    logic line_ok          [2];
+    int   beats_left       [2];
+    int   unrequested      [2];
+    int   fill_cost        [2];
+    int   window_line      [2];
+    int   window_resident  [2];
+    int   request_cost;
+    int   register_line;
+    int   register_stream;
+    int   align_cost;
+    int   beat_cycle;
+    int   edge_distance;
+    int   cost;
+
+    assign window_line[0] = int'(u_band.u_ref_window.req_line_q);
+    assign window_line[1] = int'(u_band.u_search_window.req_line_q);
+    assign window_resident[0] = int'(u_band.u_ref_window.resident_q);
+    assign window_resident[1] = int'(u_band.u_search_window.resident_q);
+    assign beat_cycle = int'(u_band.u_dispatch.cycle_q);
+
+    always_comb begin
+      request_cost = 0;
+      for (int index = 0; index < 2; index++) begin
+        next_line[index] = need(2 * next_j, index);
+        line_ok[index] = window_resident[index] > next_line[index];
+        beats_left[index] = (int'(filled_q[index]) > next_line[index]) ? 0
+            : (SAMPLES / 8) * (next_line[index] + 1 - int'(filled_q[index])) - int'(fill_word_q[index]);
+        unrequested[index] = (window_line[index] > next_line[index]) ? 0
+            : next_line[index] + 1 - window_line[index];
+        fill_cost[index] = line_ok[index] ? 0
+            : FILL_GAP_BOUND * beats_left[index] - int'(fill_wait_q[index]) + 1;
+        request_cost = request_cost + (REQUEST_BOUND + 1) * unrequested[index];
+      end
+
+      // A request in the register counts while it or one behind it is needed
+      register_line = int'(u_band.req_line_q);
+      register_stream = (u_band.req_stream_q == STREAM_SEARCH) ? 1 : 0;
+      if (u_band.req_valid_q && (register_line <= next_line[register_stream] || request_cost != 0))
+      begin
+        request_cost = request_cost + REQUEST_BOUND - int'(request_wait_q);
+      end
+      edge_distance = (beat_cycle <= BEAT - 2) ? BEAT - 2 - beat_cycle : BEAT - 1;
+      if (edge_distance == 0 && !u_band.u_dispatch.eligible_q) begin
+        edge_distance = BEAT;
+      end
+      if (u_band.u_dispatch.offer_q != '0) begin
+        align_cost = (beat_cycle == 0) ? 0 : 1;
+      end else begin
+        align_cost = edge_distance + 2;
+      end
+      if (!(line_ok[0] && line_ok[1])) begin
+        align_cost = BEAT + 3;
+      end
+      cost = request_cost + ((fill_cost[0] > fill_cost[1]) ? fill_cost[0] : fill_cost[1]) + align_cost;
+    end
+
     always_ff @(posedge clk) begin
       if (!init_q) begin
         assert (int'(dispatch_wait_q) <= DISPATCH_BOUND);
+        if (running && points_left && started_q) begin
+          assert (int'(dispatch_wait_q) + cost <= DISPATCH_BOUND);
+        end
+        assert (int'(request_wait_q) < REQUEST_BOUND);
+        assert (int'(fill_wait_q[0]) < FILL_GAP_BOUND && int'(fill_wait_q[1]) < FILL_GAP_BOUND);
+        if (beat_cycle == BEAT - 2) begin
+          assert (u_band.u_dispatch.continue_d != '1);
+        end
+
+        // The assumptions leave whole rows and long waits possible
+        cover ((|take) && int'(dispatched_q) == 3);
+        cover ((|take) && int'(dispatch_wait_q) >= 40);
       end
     end
   end
 
   // Reachability of the interesting cases
-  always_ff @(posedge clk) begin
-    if (!init_q) begin
-      cover (|take);
-      cover (fill_fire && running && in_flight_q == 2'b11);
-      cover (band_csr_idle && aborted_q && int'(dispatched_q) > 2);
-      cover (csr_unit_start && started_q);
+  if (PROGRESS == 0) begin : g_reach
+    always_ff @(posedge clk) begin
+      if (!init_q) begin
+        cover (|take);
+        cover (fill_fire && running && in_flight_q == 2'b11);
+        cover (band_csr_idle && aborted_q && int'(dispatched_q) > 2);
+        cover (csr_unit_start && started_q);
+      end
     end
   end
 
   // Auxiliary invariants of the band's state
-  if (PROGRESS == 0) begin : g_invariants
+  begin : g_invariants
     logic [ARRAYS-1:0] final_active;
     int                cycle;
     int                oldest_y;
@@ -443,6 +526,12 @@ module formal_band
     int                plan_y        [ARRAYS];
     int                plan_line     [ARRAYS];
     logic              window_pending[     2];
+
+    logic [LINES_W-1:0] oldest_past_q;
+
+    always_ff @(posedge clk) begin
+      oldest_past_q <= (init_q || csr_unit_start) ? '0 : u_band.u_dispatch.oldest_y_d;
+    end
 
     assign final_active = u_band.u_dispatch.active_q & ~u_band.u_dispatch.offer_q;
     assign cycle = int'(u_band.u_dispatch.cycle_q);
@@ -489,122 +578,128 @@ module formal_band
     always_ff @(posedge clk) begin
       if (!init_q) begin
         // Beat counter
-        assert (cycle < BEAT);
-        assert (u_band.u_dispatch.beat_q == (cycle == 0));
+        `BAND_FACT(cycle < BEAT);
+        `BAND_FACT(u_band.u_dispatch.oldest_y_q == oldest_past_q);
+        `BAND_FACT(u_band.u_dispatch.beat_q == (cycle == 0));
         if (beat_seen_q) begin
-          assert (phase == cycle);
+          `BAND_FACT(phase == cycle);
         end
 
         // Job registers and the next point
         if (started_q) begin
-          assert (int'(u_band.job_lines_q) == lines);
-          assert (int'(u_band.job_samples_q) == SAMPLES);
-          assert (u_band.u_dispatch.next_index_q == 14'(dispatched_q));
+          `BAND_FACT(int'(u_band.job_lines_q) == lines);
+          `BAND_FACT(int'(u_band.job_samples_q) == SAMPLES);
+          `BAND_FACT(u_band.u_dispatch.next_index_q == 14'(dispatched_q));
           if (u_band.u_dispatch.next_left_q) begin
-            assert (points_left);
-            assert (int'(u_band.u_dispatch.next_i_q) == next_i);
-            assert (int'(u_band.u_dispatch.next_j_q) == next_j);
+            `BAND_FACT(points_left);
+            `BAND_FACT(int'(u_band.u_dispatch.next_i_q) == next_i);
+            `BAND_FACT(int'(u_band.u_dispatch.next_j_q) == next_j);
           end else begin
-            assert (int'(dispatched_q) == POINTS);
-            assert (int'(u_band.u_dispatch.next_j_q) == 3);
+            `BAND_FACT(int'(dispatched_q) == POINTS);
+            `BAND_FACT(int'(u_band.u_dispatch.next_j_q) == 3);
           end
-          assert (int'(u_band.u_dispatch.next_search_ram_q)
+          `BAND_FACT(int'(u_band.u_dispatch.next_search_ram_q)
                   == (next_y - SEARCH_BELOW + SEARCH_RAMS) % SEARCH_RAMS);
-          assert (int'(u_band.u_dispatch.next_ref_ram_q) == (next_y - REF_BELOW + REF_RAMS) % REF_RAMS);
+          `BAND_FACT(int'(u_band.u_dispatch.next_ref_ram_q) == (next_y - REF_BELOW + REF_RAMS) % REF_RAMS);
         end
         if (u_band.job_running_q) begin
-          assert (started_q && !aborted_q);
+          `BAND_FACT(started_q && !aborted_q);
         end
         if (started_q && !aborted_q) begin
-          assert (u_band.job_running_q);
-          assert (u_band.u_dispatch.next_left_q == points_left);
+          `BAND_FACT(u_band.job_running_q);
+          `BAND_FACT(u_band.u_dispatch.next_left_q == points_left);
         end
         if (!started_q) begin
-          assert (u_band.u_dispatch.offer_q == '0);
-          assert (u_band.u_dispatch.active_q == '0);
-          assert (!u_band.u_dispatch.eligible_q);
-          assert (!u_band.job_running_q);
+          `BAND_FACT(u_band.u_dispatch.offer_q == '0);
+          `BAND_FACT(u_band.u_dispatch.active_q == '0);
+          `BAND_FACT(!u_band.u_dispatch.eligible_q);
+          `BAND_FACT(!u_band.job_running_q);
         end
 
         // Array plans
         for (int array = 0; array < ARRAYS; array++) begin
           if (u_band.u_dispatch.offer_q[array]) begin
-            assert (cycle == BEAT - 1 || cycle == 0);
-            assert (cycle != 0 || !in_flight_q[array]);
-            assert (u_band.u_dispatch.active_q[array]);
-            assert (!u_band.u_dispatch.continue_q[array]);
-            assert (u_band.u_dispatch.next_left_q);
-            assert (u_band.u_dispatch.plan_q[array].point == u_band.u_dispatch.next_point);
-            assert (plan_line[array] == 0);
-            assert (plan_consistent(array));
-            assert (resident[1] > need(next_y, 1) && resident[0] > need(next_y, 0));
+            `BAND_FACT(cycle == BEAT - 1 || cycle == 0);
+            `BAND_FACT(cycle != 0 || !in_flight_q[array]);
+            `BAND_FACT(u_band.u_dispatch.active_q[array]);
+            `BAND_FACT(!u_band.u_dispatch.continue_q[array]);
+            `BAND_FACT(u_band.u_dispatch.next_left_q);
+            `BAND_FACT(u_band.u_dispatch.plan_q[array].point == u_band.u_dispatch.next_point);
+            `BAND_FACT(plan_line[array] == 0);
+            `BAND_FACT(plan_consistent(array));
+            `BAND_FACT(resident[1] > need(next_y, 1) && resident[0] > need(next_y, 0));
           end
           if (cycle == BEAT - 1 || cycle == 0) begin
-            assert (u_band.u_dispatch.continue_q[array] == final_active[array]);
+            `BAND_FACT(u_band.u_dispatch.continue_q[array] == final_active[array]);
           end
           if (final_active[array]) begin
-            assert (plan_consistent(array));
-            assert (u_band.u_dispatch.plan_q[array].point.index == 14'(point_q[array]));
-            assert (int'(point_q[array]) < int'(dispatched_q));
-            assert (oldest_y <= plan_y[array]);
-            assert (resident[1] > need(plan_y[array], 1) && resident[0] > need(plan_y[array], 0));
-            assert (plan_line[array] > 0 || cycle != BEAT - 1);
+            `BAND_FACT(plan_consistent(array));
+            `BAND_FACT(u_band.u_dispatch.plan_q[array].point.index == 14'(point_q[array]));
+            `BAND_FACT(int'(point_q[array]) < int'(dispatched_q));
+            `BAND_FACT(oldest_y <= plan_y[array]);
+            `BAND_FACT(resident[1] > need(plan_y[array], 1) && resident[0] > need(plan_y[array], 0));
+            `BAND_FACT(plan_line[array] > 0 || cycle != BEAT - 1);
             // array 0 gets its last word before the plan moves on
             if (plan_line[array] == int'(KERNEL_LINES) - 1
                 && cycle >= int'(LOAD_LATENCY) + (array + 1) * int'(SEG_WORDS) && cycle != BEAT - 1)
             begin
-              assert (!in_flight_q[array]);
-              assert (int'(lines_seen_q[array]) == int'(KERNEL_LINES));
+              `BAND_FACT(!in_flight_q[array]);
+              `BAND_FACT(int'(lines_seen_q[array]) == int'(KERNEL_LINES));
             end else begin
-              assert (in_flight_q[array]);
-              assert (int'(age_q[array])
+              `BAND_FACT(in_flight_q[array]);
+              `BAND_FACT(int'(age_q[array])
                       == plan_line[array] * BEAT + cycle - 1 - ((cycle == BEAT - 1) ? BEAT : 0));
-              assert (int'(lines_seen_q[array]) == plan_line[array]
+              `BAND_FACT(int'(lines_seen_q[array]) == plan_line[array]
                       + ((cycle > int'(LOAD_LATENCY) + array * int'(SEG_WORDS)
                           && cycle != BEAT - 1) ? 1 : 0));
             end
           end else if (in_flight_q[array]) begin
-            assert (array == 1 && cycle == BEAT - 1 && last_line_q[array]);
-            assert (int'(age_q[array]) == (int'(KERNEL_LINES) - 1) * BEAT + BEAT - 2);
-            assert (int'(lines_seen_q[array]) == int'(KERNEL_LINES));
-            assert (oldest_y <= point_y(point_q[array]));
+            `BAND_FACT(array == 1 && cycle == BEAT - 1 && last_line_q[array]);
+            `BAND_FACT(int'(age_q[array]) == (int'(KERNEL_LINES) - 1) * BEAT + BEAT - 2);
+            `BAND_FACT(int'(lines_seen_q[array]) == int'(KERNEL_LINES));
+            `BAND_FACT(oldest_y <= point_y(point_q[array]));
           end
           if (in_flight_q[array]) begin
-            assert (int'(point_q[array]) < int'(dispatched_q));
-            assert (resident[1] > need(point_y(point_q[array]), 1));
-            assert (resident[0] > need(point_y(point_q[array]), 0));
+            `BAND_FACT(int'(point_q[array]) < int'(dispatched_q));
+            `BAND_FACT(int'(point_q[array]) + ARRAYS >= int'(dispatched_q));
+            `BAND_FACT(resident[1] > need(point_y(point_q[array]), 1));
+            `BAND_FACT(resident[0] > need(point_y(point_q[array]), 0));
           end
         end
         if (final_active == 2'b11) begin
-          assert (point_q[0] != point_q[1]);
+          `BAND_FACT(point_q[0] != point_q[1]);
         end
         if (u_band.u_dispatch.eligible_q && cycle != 1) begin
-          assert (u_band.u_dispatch.next_left_q);
-          assert (resident[1] > need(next_y, 1) && resident[0] > need(next_y, 0));
+          `BAND_FACT(u_band.u_dispatch.next_left_q);
+          `BAND_FACT(resident[1] > need(next_y, 1) && resident[0] > need(next_y, 0));
         end
         if (u_band.u_dispatch.next_left_q && started_q && !aborted_q) begin
-          assert (oldest_y <= next_y);
+          `BAND_FACT(oldest_y <= next_y);
         end
 
         // Windows
         if (started_q && !aborted_q) begin
-          for (int index = 0; index < 2; index++) begin
-            assert (int'(requested_q[index]) + (window_pending[index] ? 1 : 0) == req_line[index]);
-            assert (req_line[index] <= lines);
-            assert (req_line[index] + STREAM_BELOW[index] <= oldest_y + STREAM_RAMS[index]);
-            assert (resident[index] <= int'(filled_q[index]));
-            assert (filled_q[index] <= requested_q[index]);
+          if (dispatched_q != '0) begin
+            `BAND_FACT(resident[1] > need(point_y(dispatched_q - 1'b1), 1));
+            `BAND_FACT(resident[0] > need(point_y(dispatched_q - 1'b1), 0));
           end
-          assert (int'(filled_q[0])
+          for (int index = 0; index < 2; index++) begin
+            `BAND_FACT(int'(requested_q[index]) + (window_pending[index] ? 1 : 0) == req_line[index]);
+            `BAND_FACT(req_line[index] <= lines);
+            `BAND_FACT(req_line[index] + STREAM_BELOW[index] <= oldest_y + STREAM_RAMS[index]);
+            `BAND_FACT(resident[index] <= int'(filled_q[index]));
+            `BAND_FACT(filled_q[index] <= requested_q[index]);
+          end
+          `BAND_FACT(int'(filled_q[0])
                   == int'(u_band.u_ref_window.resident_q) + (u_band.ref_written_s1 ? 1 : 0));
-          assert (int'(filled_q[1])
+          `BAND_FACT(int'(filled_q[1])
                   == int'(u_band.u_search_window.resident_q) + (u_band.search_written_s1 ? 1 : 0));
-          assert (fill_word_q[0] == u_band.u_ref_window.fill_word_q);
-          assert (fill_word_q[1] == u_band.u_search_window.fill_word_q);
-          assert (int'(u_band.u_ref_window.fill_ram_q) == int'(filled_q[0]) % REF_RAMS);
-          assert (int'(u_band.u_search_window.fill_ram_q) == int'(filled_q[1]) % SEARCH_RAMS);
+          `BAND_FACT(fill_word_q[0] == u_band.u_ref_window.fill_word_q);
+          `BAND_FACT(fill_word_q[1] == u_band.u_search_window.fill_word_q);
+          `BAND_FACT(int'(u_band.u_ref_window.fill_ram_q) == int'(filled_q[0]) % REF_RAMS);
+          `BAND_FACT(int'(u_band.u_search_window.fill_ram_q) == int'(filled_q[1]) % SEARCH_RAMS);
           if (u_band.req_valid_q) begin
-            assert (int'(u_band.req_line_q) + 1
+            `BAND_FACT(int'(u_band.req_line_q) + 1
                     == req_line[(u_band.req_stream_q == STREAM_SEARCH) ? 1 : 0]);
           end
         end
