@@ -38,8 +38,13 @@ module pst_latency_checker #(
 
   import pst_pkg::POINT_W;
 
-  localparam int unsigned SLOTS = 64;
+  localparam int unsigned SLOT_W = 6;
+  localparam int unsigned SLOTS = 1 << SLOT_W;
   localparam int unsigned IDS = 1 << AXI_ID_W;
+
+  function automatic int slot_of(input logic [POINT_W-1:0] index);
+    return int'(index) % SLOTS;
+  endfunction
 
   typedef struct {
     bit                 busy;
@@ -67,12 +72,12 @@ module pst_latency_checker #(
   always_comb begin
     read_overdue = 1'b0;
     for (int id = 0; id < IDS; id++) begin
-      if (read_issued[id].size() != 0 && cycle_q > read_issued[id][0] + READ_RESPONSE) begin
+      if (read_issued[id].size() != 0 && cycle_q > read_issued[id][0] + longint'(READ_RESPONSE)) begin
         read_overdue = 1'b1;
       end
     end
     write_overdue = write_finished.size() != 0
-                    && cycle_q > write_finished[0] + WRITE_RESPONSE;
+                    && cycle_q > write_finished[0] + longint'(WRITE_RESPONSE);
   end
 
   assign excused = read_overdue || write_overdue;
@@ -121,12 +126,12 @@ module pst_latency_checker #(
       end
       for (int array = 0; array < 2; array++) begin
         if (handed[array]) begin
-          slot_q[peak_wdma_record[array].index%SLOTS].busy <= 1'b0;
+          slot_q[slot_of(peak_wdma_record[array].index)].busy <= 1'b0;
         end
       end
       for (int array = 0; array < 2; array++) begin
         if (dispatch[array]) begin
-          slot_q[band_corr_line[array].point.index%SLOTS] <= '{
+          slot_q[slot_of(band_corr_line[array].point.index)] <= '{
               busy: 1'b1,
               index: band_corr_line[array].point.index,
               age: beat_age_q + longint'(!excused)
@@ -162,10 +167,10 @@ module pst_latency_checker #(
     end else begin
       if (excused) excused_cycles_q <= excused_cycles_q + 1;
       for (int array = 0; array < 2; array++) begin
-        if (handed[array] && slot_q[peak_wdma_record[array].index%SLOTS].busy) begin
+        if (handed[array] && slot_q[slot_of(peak_wdma_record[array].index)].busy) begin
           records_checked_q <= records_checked_q + 1;
-          if (slot_q[peak_wdma_record[array].index%SLOTS].age > latency_max_q) begin
-            latency_max_q <= slot_q[peak_wdma_record[array].index%SLOTS].age;
+          if (slot_q[slot_of(peak_wdma_record[array].index)].age > latency_max_q) begin
+            latency_max_q <= slot_q[slot_of(peak_wdma_record[array].index)].age;
           end
         end
       end
@@ -183,30 +188,30 @@ module pst_latency_checker #(
   for (genvar array = 0; array < 2; array++) begin : g_record
     a_record_dispatched :
     assert property (@(posedge clk) disable iff (!rst_n)
-        handed[array] |-> slot_q[peak_wdma_record[array].index%SLOTS].busy
-            && slot_q[peak_wdma_record[array].index%SLOTS].index == peak_wdma_record[array].index)
+        handed[array] |-> slot_q[slot_of(peak_wdma_record[array].index)].busy
+            && slot_q[slot_of(peak_wdma_record[array].index)].index == peak_wdma_record[array].index)
     else $error("record %0d handed over without its dispatch", peak_wdma_record[array].index);
 
     a_slot_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-        dispatch[array] |-> !slot_q[band_corr_line[array].point.index%SLOTS].busy)
+        dispatch[array] |-> !slot_q[slot_of(band_corr_line[array].point.index)].busy)
     else $error("point %0d dispatched while point %0d is still on its way",
                 band_corr_line[array].point.index,
-                slot_q[band_corr_line[array].point.index%SLOTS].index);
+                slot_q[slot_of(band_corr_line[array].point.index)].index);
   end
 
   // Every point dispatched reaches the write side within RECORD_BOUND cycles
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     a_record_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-        slot_q[slot].busy |-> slot_q[slot].age <= RECORD_BOUND)
+        slot_q[slot].busy |-> slot_q[slot].age <= longint'(RECORD_BOUND))
     else $error("record of point %0d not handed over %0d cycles after its dispatch",
                 slot_q[slot].index, RECORD_BOUND);
   end
 
   // The next point of a job is dispatched within DISPATCH_BOUND cycles of the one before
   a_dispatch_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) job_open_q |-> gap_q <= DISPATCH_BOUND)
+  assert property (@(posedge clk) disable iff (!rst_n) job_open_q |-> gap_q <= longint'(DISPATCH_BOUND))
   else $error("no point dispatched for %0d cycles after point %0d", DISPATCH_BOUND,
               dispatched_index_q);
 
