@@ -637,6 +637,89 @@ consecutive jobs with a 200-cycle read latency and random stalls on 25 % of the 
 channel, which is at least 700 frame pairs per second. The two arrays together must also be busy
 at least 90 % of the time, which is at most 819,200 cycles per frame pair.
 
+The record bound is the sum of the stage bounds below, plus the waits that one array's points
+impose on each other. Note that an array takes a new point only while its drain buffer is empty
+and the point before is in its last line, so at most two older points of the same array are still
+ahead of a point when it is dispatched.
+
+.. list-table:: Stage bounds of the record latency
+   :header-rows: 1
+
+   * - Term
+     - From
+     - To
+     - Full size
+   * - L
+     - Dispatch
+     - Last load word of the point, (H - 1) × B + ``LOAD_LATENCY`` + 2 × ``SEGMENT_WORDS`` - 1
+     - 115
+   * - C\ :sub:`corr`
+     - Last load word
+     - Capture into an empty drain buffer
+     - Fixed, from the correlator proof
+   * - D
+     - First drain beat
+     - Last drain beat, plus one (``DRAIN_CYCLES``)
+     - 55
+   * - N
+     - Drain beat into the norm lanes
+     - Candidate beat out of them (``NORM_LATENCY``)
+     - 16, at most 23
+   * - P
+     - First beat of a point at the peak unit
+     - ``peak_norm_ready`` high again
+     - 96, proved 65
+   * - R
+     - First beat of a point at the peak unit
+     - Record offered to the write side
+     - 104
+   * - W
+     - Record offered
+     - Record taken by ``pst_wdma``
+     - From the write manager proof
+   * - S
+     - First beat of the older of the two points ahead
+     - Record of this point offered
+     - Cycles with a record offered and not taken, at most 4 × W
+
+P and R do not count the cycles in which ``peak_wdma_valid`` is high and ``wdma_peak_ready``
+low, and S adds those cycles back. Four records at most can hold the peak unit's output
+register in that span: the two points ahead and the two before them. With B = ``BEAT_CYCLES``,
+H = ``KERNEL_LINES`` and C = L + C\ :sub:`corr` the dispatch-to-capture time, the two points
+ahead have started their drains by
+
+    A = max(C - H × B + 2, N + P - D + 3)
+
+cycles after the dispatch, the point's own first drain beat comes by
+
+    F = max(C + 2, A + D + 2, A + N + P + 2)
+
+cycles after it, and the record is taken by
+
+    T = F + N + R + W + S.
+
+The first term of A is the point just ahead, which was dispatched at least H × B cycles earlier and
+is captured at once. The second is that point waiting for the one before it, whose drain was over
+by the dispatch. A captured point is in the full buffer one cycle later, so its first drain beat
+comes two cycles after the capture at the earliest. One turn of the ready loop, from a first drain
+beat to the next one on the same array, is N + P + 2 cycles: the lanes, the peak unit, one cycle
+for ``norm_corr_ready`` to follow and one for the drain to start.
+
+At full size with N = 23 and P = 96, A is 67 and F is 188 as long as C is at most 185 cycles, so
+T = 211 + R + W + S = 315 + W + S. The record bound of 1,024 then holds when W + S is at most 709,
+for example when W is at most 141 and S takes its full 4 × W. With N = 16, F is 174 and T = 294 +
+W + S. A loop of N + P + 2 cycles longer than the 120 cycles of a point does not break the record
+bound, because the drain buffer then holds the next dispatch back, but it lowers the throughput.
+With P = 96 that would happen from N = 23 on, and with the proved 65 the loop is 90 cycles at
+N = 23.
+
+At the reduced size (a 2 by 3 array, a 3 by 2 kernel and B = 8) the proofs use L = 15, P = 40 and R
+= 79, and the band dispatches the next point within 100 cycles of the previous one when its line
+source takes a request within 4 cycles and sends a beat of every stream with lines outstanding at
+least every 4 cycles. The top-level tests check the full-size bounds of 1,024 and 4,096 cycles on
+every point, and leave out of both counts the cycles in which a read burst or a write response is
+later than the 256 cycles above.
+
 Speckle test setting
 --------------------
 
