@@ -496,7 +496,7 @@ module formal_band
           assert (u_band.u_dispatch.continue_d != '1);
         end
 
-        // The assumptions leave whole rows and long waits possible
+        // The assumptions leave dispatches and long waits possible
         cover ((|take) && int'(dispatched_q) == 3);
         cover ((|take) && int'(dispatch_wait_q) >= 40);
       end
