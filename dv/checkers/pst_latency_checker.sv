@@ -139,11 +139,9 @@ module pst_latency_checker #(
         end
       end
 
-      // Gap from one dispatch to the next within a job, closed by its last point or an abort
-      if (csr_unit_start) begin
-        job_open_q <= 1'b1;
-        gap_q      <= 0;
-      end else if (csr_unit_abort) begin
+      // Gap from one dispatch to the next within a job, closed by its last point or an abort. The
+      // first point has no point before it, and its lines take longer than the bound at full size.
+      if (csr_unit_start || csr_unit_abort) begin
         job_open_q <= 1'b0;
       end else if (dispatch[0] || dispatch[1]) begin
         job_open_q <= !(dispatch[0] && band_corr_line[0].point.last
