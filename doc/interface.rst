@@ -716,9 +716,9 @@ N = 23.
 At the reduced size (a 2 by 3 array, a 3 by 2 kernel and B = 8) the proofs use L = 15, P = 40 and R
 = 79, and the band dispatches the next point within 100 cycles of the previous one when its line
 source takes a request within 4 cycles and sends a beat of every stream with lines outstanding at
-least every 4 cycles. The top-level tests check the full-size bounds of 1,024 and 4,096 cycles on
-every point, and leave out of both counts the cycles in which a read burst or a write response is
-later than the 256 cycles above.
+least every 4 cycles. The top-level tests check the record bound on every point and the dispatch
+bound on every point after the first of its job, and leave out of both counts the cycles in which
+a read burst or a write response is later than the 256 cycles above.
 
 Speckle test setting
 --------------------
