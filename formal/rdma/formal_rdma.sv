@@ -437,9 +437,9 @@ module formal_rdma
   logic        [        1:0] calc_s1;
   logic        [        1:0] calc_s2;
   logic        [        1:0] bursting;
-  logic        [       23:0] offset_low      [         2];
-  logic        [       15:0] offset_high     [         2];
-  logic        [       31:0] offset_s2       [         2];
+  logic        [       31:0] offset_rows_s1  [         2];
+  logic        [       31:0] offset_halves_s2[         2];
+  logic        [       31:0] line_block      [         2];
   logic        [       31:0] burst_block     [         2];
   logic        [        9:0] beats_left      [         2];
   logic        [        3:0] info_count      [         2];
@@ -475,9 +475,6 @@ module formal_rdma
     assign calc_s1[stream]         = u_rdma.g_stream[stream].u_line.calc_valid_s1;
     assign calc_s2[stream]         = u_rdma.g_stream[stream].u_line.calc_valid_s2;
     assign bursting[stream]        = u_rdma.g_stream[stream].u_line.burst_valid_q;
-    assign offset_low[stream]      = u_rdma.g_stream[stream].u_line.offset_low_s1;
-    assign offset_high[stream]     = u_rdma.g_stream[stream].u_line.offset_high_s1;
-    assign offset_s2[stream]       = u_rdma.g_stream[stream].u_line.offset_s2;
     assign burst_block[stream]     = u_rdma.g_stream[stream].u_line.burst_block_q;
     assign beats_left[stream]      = u_rdma.g_stream[stream].u_line.beats_left_q;
 
@@ -499,6 +496,24 @@ module formal_rdma
     assign finished[stream] = 5'(counted[stream] >> BURST_SHIFT);
     assign line_loaded[stream] = loaded[stream] & 5'(LINE_BURSTS - 1);
     assign split_line[stream] = LINES_W'(req_line_q[stream][3'(popped[stream]-1'b1)]);
+    assign line_block[stream] = stream_base(
+        job_q, stream
+    ) + line_offset(
+        split_line[stream], 32'(job_q.pitch[31:8])
+    );
+  end
+
+  // Line address of each splitter, summed from its rows and halves
+  for (genvar stream = 0; stream < 2; stream++) begin : g_offset
+    logic [1:0][31:0] rows;
+    logic [1:0][15:0] high;
+    logic [16:0] low;
+
+    assign rows = u_rdma.g_stream[stream].u_line.offset_row_s1;
+    assign high = u_rdma.g_stream[stream].u_line.offset_high_s2;
+    assign low = u_rdma.g_stream[stream].u_line.offset_low_s2;
+    assign offset_rows_s1[stream] = rows[0] + rows[1];
+    assign offset_halves_s2[stream] = {high[0] + high[1] + 16'(low[16]), low[15:0]};
   end
 
   assign beat_count = u_rdma.u_beat_queue.count_q;
@@ -658,23 +673,15 @@ module formal_rdma
             end else begin
               assert (loaded[stream] == 5'(popped[stream]) << LINE_BURST_SHIFT);
             end
+            // Base plus line offset, as carry-save rows and then as two halves and a carry
             if (calc_s1[stream]) begin
-              assert (offset_low[stream] == 24'(line_offset(
-                  split_line[stream], 32'(job_q.pitch[23:8])
-              )));
-              assert (offset_high[stream] == 16'(line_offset(
-                  split_line[stream], 32'(job_q.pitch[31:24])
-              )));
+              assert (offset_rows_s1[stream] == line_block[stream]);
             end
             if (calc_s2[stream]) begin
-              assert (offset_s2[stream] == line_offset(split_line[stream], 32'(job_q.pitch[31:8])));
+              assert (offset_halves_s2[stream] == line_block[stream]);
             end
             if (bursting[stream]) begin
-              assert (burst_block[stream] == stream_base(
-                  job_q, stream
-              ) + line_offset(
-                  split_line[stream], 32'(job_q.pitch[31:8])
-              ) + 32'(line_loaded[stream]));
+              assert (burst_block[stream] == line_block[stream] + 32'(line_loaded[stream]));
               assert (beats_left[stream]
                       == 10'(LINE_BEATS) - (10'(line_loaded[stream]) << BURST_SHIFT));
             end
