@@ -8,7 +8,7 @@
 module pst_norm_lane
   import pst_pkg::SKS_W, pst_pkg::SUM_W, pst_pkg::SQUARE_SUM_W, pst_pkg::NUM_W, pst_pkg::ENERGY_W,
       pst_pkg::LANE_W, pst_pkg::LANE_FRAC, pst_pkg::RSQRT_W, pst_pkg::RSQRT_INDEX_W,
-      pst_pkg::NORM_LATENCY;
+      pst_pkg::RSQRT_ENTRIES, pst_pkg::NORM_LATENCY;
 #(
     parameter int unsigned WINDOW_SIZE = pst_pkg::WINDOW_SIZE
 ) (
@@ -30,6 +30,9 @@ module pst_norm_lane
   localparam int unsigned ENERGY_PRODUCT_W = 2 * ENERGY_W;
   localparam int unsigned SPLIT = 39;
   localparam int unsigned SEED_W = RSQRT_W - 1;
+  localparam int unsigned TABLE_OFFSET_W = 7;
+  localparam int unsigned TABLE_GROUPS = RSQRT_ENTRIES >> TABLE_OFFSET_W;
+  localparam int unsigned TABLE_PARTS = 3;
   localparam int unsigned RECIPROCAL_W = 33;
   localparam int unsigned SCALE_W = 24;
   localparam int unsigned SQUARE_W = 2 * SEED_W;
@@ -45,6 +48,16 @@ module pst_norm_lane
   if (NORM_LATENCY != STAGES) begin : g_latency_mismatch
     $error("pst_norm_lane has %0d stages, NORM_LATENCY is %0d", STAGES, NORM_LATENCY);
   end
+
+  // Lowest entry bit of each table part, with the entry width above the last part
+  function automatic int unsigned table_part_bottom(input int unsigned part);
+    case (part)
+      0: return 0;
+      1: return 2;
+      2: return 9;
+      default: return RSQRT_W;
+    endcase
+  endfunction
 
   // Position of the set bit of some rank in a constant
   function automatic int unsigned window_bit(input int unsigned value, input int unsigned rank);
@@ -245,36 +258,79 @@ module pst_norm_lane
 
   // Stage 8: top of the product, moved by one bit onto the even normalization
   logic [ENERGY_PRODUCT_W-SPLIT-1:0] product_high;
+  logic [                      31:0] scaled;
   logic [                      31:0] scaled_s8;
   logic                              product_top_s8;
 
   assign product_high = energy_product[ENERGY_PRODUCT_W-1:SPLIT];
 
+  always_comb begin
+    if (!energy_shift_s[7][0]) begin
+      scaled = product_high[ENERGY_PRODUCT_W-SPLIT-1:1];
+    end else if (product_high[ENERGY_PRODUCT_W-SPLIT-1]) begin
+      scaled = {1'b0, product_high[ENERGY_PRODUCT_W-SPLIT-1:2]};
+    end else begin
+      scaled = product_high[31:0];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (norm_lane_enable[7]) begin
-      if (!energy_shift_s[7][0]) begin
-        scaled_s8 <= product_high[ENERGY_PRODUCT_W-SPLIT-1:1];
-      end else if (product_high[ENERGY_PRODUCT_W-SPLIT-1]) begin
-        scaled_s8 <= {1'b0, product_high[ENERGY_PRODUCT_W-SPLIT-1:2]};
-      end else begin
-        scaled_s8 <= product_high[31:0];
-      end
+      scaled_s8      <= scaled;
       product_top_s8 <= product_high[ENERGY_PRODUCT_W-SPLIT-1];
     end
   end
 
-  // Stage 9: table seed and the final shift count
+  // Stages 8 and 9: table seed, in parts
+  // The index is split into a one-hot group and an offset here, where there is time to spare.
+  // Each part of the entry has its own copy of the table and of these registers, so that no
+  // register drives the decoder of the whole entry. The copies must be kept, or synthesis joins
+  // them again.
   logic [RSQRT_INDEX_W-1:0] table_index;
+  logic [ TABLE_GROUPS-1:0] table_group;
   logic [      RSQRT_W-1:0] table_entry;
-  logic [              6:0] energy_half;
 
-  assign table_index = scaled_s8[31-:RSQRT_INDEX_W] - TABLE_BASE;
+  assign table_index = scaled[31-:RSQRT_INDEX_W] - TABLE_BASE;
+
+  always_comb begin
+    for (int group = 0; group < TABLE_GROUPS; group++) begin
+      table_group[group] = (32'(table_index[RSQRT_INDEX_W-1:TABLE_OFFSET_W]) == group);
+    end
+  end
+
+  for (genvar part = 0; part < TABLE_PARTS; part++) begin : g_table
+    localparam int unsigned BOTTOM = table_part_bottom(part);
+    localparam int unsigned TOP = table_part_bottom(part + 1) - 1;
+
+    (* keep *)
+    logic [  TABLE_GROUPS-1:0] group_s8;
+    (* keep *)
+    logic [TABLE_OFFSET_W-1:0] offset_s8;
+    // Only this part's bits of the entry are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [       RSQRT_W-1:0] entry;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    always_ff @(posedge clk) begin
+      if (norm_lane_enable[7]) begin
+        group_s8  <= table_group;
+        offset_s8 <= table_index[TABLE_OFFSET_W-1:0];
+      end
+    end
+
+    pst_rsqrt_table u_table (
+        .lane_table_group (group_s8),
+        .lane_table_offset(offset_s8),
+        .table_lane_entry (entry)
+    );
+
+    assign table_entry[TOP:BOTTOM] = entry[TOP:BOTTOM];
+  end
+
+  // Stage 9: seed and the final shift count
+  logic [6:0] energy_half;
+
   assign energy_half = (energy_shift_s[8] + 7'(!product_top_s8)) >> 1;
-
-  pst_rsqrt_table u_table (
-      .lane_table_index(table_index),
-      .table_lane_entry(table_entry)
-  );
 
   always_ff @(posedge clk) begin
     if (norm_lane_enable[8]) begin
