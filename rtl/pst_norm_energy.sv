@@ -65,6 +65,7 @@ module pst_norm_energy
       .WIDTH            (ENERGY_W),
       .MULTIPLIER_W     (SUM_W),
       .MULTIPLIER_SIGNED(1'b1),
+      .MULTIPLICAND_W   (SUM_W),
       .ADDENDS          (SCALE_ROWS + 1)
   ) u_product (
       .product_multiplicand(ENERGY_W'(sum_inverted_s1)),

@@ -113,6 +113,7 @@ module pst_norm_lane
       .WIDTH            (NUM_W),
       .MULTIPLIER_W     (SUM_W),
       .MULTIPLIER_SIGNED(1'b1),
+      .MULTIPLICAND_W   (SUM_W),
       .ADDENDS          (SCALE_ROWS + 1)
   ) u_num_product (
       .product_multiplicand(NUM_W'(sk_inverted_s1)),

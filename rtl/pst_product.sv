@@ -3,14 +3,21 @@
 // Each multiplier bit selects a copy of the multiplicand, which the caller extends to WIDTH bits,
 // and the addends join those rows. A tree of 3:2 adders takes the rows down to two, which the
 // next stage adds. A signed multiplier's top row is subtracted as its complement plus one.
+// A signed multiplicand narrower than WIDTH (MULTIPLICAND_W) is not extended in each row: each
+// row keeps its own width with the sign bit inverted, and one constant row makes up the
+// difference, so that the sign bit does not drive every upper column of every row.
 module pst_product #(
     parameter int unsigned WIDTH = 72,
     parameter int unsigned MULTIPLIER_W = 36,
     parameter bit MULTIPLIER_SIGNED = 1'b0,
+    parameter int unsigned MULTIPLICAND_W = WIDTH,
     parameter int unsigned ADDENDS = 0,
     localparam int unsigned ADDEND_PORTS = (ADDENDS > 0) ? ADDENDS : 1
 ) (
+    // Only the low MULTIPLICAND_W bits of a narrow multiplicand are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [       WIDTH-1:0]            product_multiplicand,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [MULTIPLIER_W-1:0]            product_multiplier,
     // Not read when there is no addend
     /* verilator lint_off UNUSEDSIGNAL */
@@ -20,7 +27,8 @@ module pst_product #(
 );
 
   localparam int unsigned TOP = MULTIPLIER_W - 1;
-  localparam int unsigned PRODUCT_ROWS = MULTIPLIER_W + (MULTIPLIER_SIGNED ? 1 : 0);
+  localparam bit NARROW = MULTIPLICAND_W < WIDTH;
+  localparam int unsigned PRODUCT_ROWS = MULTIPLIER_W + ((MULTIPLIER_SIGNED || NARROW) ? 1 : 0);
   localparam int unsigned ROWS = PRODUCT_ROWS + ADDENDS;
 
   // Rows left after some levels of 3:2 adders
@@ -44,12 +52,46 @@ module pst_product #(
 
   localparam int unsigned LEVELS = levels_to_two(ROWS);
 
+  // Sum of the corrections of the narrow rows: -2^(MULTIPLICAND_W-1) for each row at its place,
+  // and +2^(MULTIPLICAND_W-1) - 1 less for a subtracted top row
+  function automatic logic [WIDTH-1:0] narrow_constant();
+    logic [WIDTH-1:0] total;
+    total = '0;
+    for (int unsigned index = 0; index < MULTIPLIER_W; index++) begin
+      total = total - (WIDTH'(1) << (MULTIPLICAND_W - 1 + index));
+      if (MULTIPLIER_SIGNED && index == TOP) begin
+        total = total + (WIDTH'(1) << index);
+      end
+    end
+    return total;
+  endfunction
+
   for (genvar level = 0; level <= LEVELS; level++) begin : g_level
     localparam int unsigned LEVEL_ROWS = rows_after(ROWS, level);
 
     logic [WIDTH-1:0] row[LEVEL_ROWS];
 
-    if (level == 0) begin : g_partial
+    if (level == 0 && NARROW) begin : g_narrow
+      for (genvar index = 0; index < MULTIPLIER_W; index++) begin : g_row
+        logic [MULTIPLICAND_W-1:0] partial;
+
+        assign partial = product_multiplier[index] ? product_multiplicand[MULTIPLICAND_W-1:0] : '0;
+
+        if (MULTIPLIER_SIGNED && index == TOP) begin : g_negative
+          assign row[index] = WIDTH'({partial[MULTIPLICAND_W-1], ~partial[MULTIPLICAND_W-2:0]})
+              << index;
+        end else begin : g_positive
+          assign row[index] = WIDTH'({~partial[MULTIPLICAND_W-1], partial[MULTIPLICAND_W-2:0]})
+              << index;
+        end
+      end
+
+      assign row[MULTIPLIER_W] = narrow_constant();
+
+      for (genvar index = 0; index < ADDENDS; index++) begin : g_addend
+        assign row[PRODUCT_ROWS+index] = product_addend[index];
+      end
+    end else if (level == 0) begin : g_partial
       for (genvar index = 0; index < MULTIPLIER_W; index++) begin : g_row
         if (MULTIPLIER_SIGNED && index == TOP) begin : g_negative
           assign row[index] = product_multiplier[index] ? ~(product_multiplicand << index) : '0;
