@@ -14,7 +14,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang --keep-hierarchy pst_pkg.sv pst_rsqrt_table.sv pst_norm_energy.sv pst_norm_normalize.sv pst_norm_lane.sv pst_norm.sv formal_norm.sv --top formal_norm
+read_slang --keep-hierarchy pst_pkg.sv pst_rsqrt_table.sv pst_product.sv pst_norm_sum.sv pst_norm_energy.sv pst_norm_normalize.sv pst_norm_lane.sv pst_norm.sv formal_norm.sv --top formal_norm
 hierarchy -top formal_norm
 cutpoint pst_norm_lane* pst_norm_energy*
 prep -flatten -top formal_norm
@@ -25,6 +25,8 @@ opt_clean
 [files]
 ../../rtl/pst_pkg.sv
 ../../rtl/pst_rsqrt_table.sv
+../../rtl/pst_product.sv
+../../rtl/pst_norm_sum.sv
 ../../rtl/pst_norm_energy.sv
 ../../rtl/pst_norm_normalize.sv
 ../../rtl/pst_norm_lane.sv
