@@ -415,6 +415,13 @@ module pst_wdma #(
       .fifo_count(response_count_unused)
   );
 
+  // The count is summed apart from the response handshake and kept, so that axi_bvalid, which
+  // arrives late in the cycle, only selects the sum instead of gating the addend.
+  (* keep *)
+  logic [POINT_COUNT_W-1:0] records_sum;
+
+  assign records_sum = records_q + POINT_COUNT_W'(response_head.records);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bready_q  <= 1'b0;
@@ -429,7 +436,7 @@ module pst_wdma #(
       if (job_clear) begin
         records_q <= '0;
       end else if (b_fire && b_okay) begin
-        records_q <= records_q + POINT_COUNT_W'(response_head.records);
+        records_q <= records_sum;
       end
       idle_q <= (outstanding_next == '0);
     end
