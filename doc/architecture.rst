@@ -88,7 +88,12 @@ Arrays and statistics
 
 Each processing element holds one candidate. It multiplies the broadcast kernel sample by its tap
 of the row's segment, which shifts by one sample per cycle, in a two-stage 12 by 12 multiplier,
-and accumulates a 30-bit sum over the 120 samples. At the end of a point the 217 accumulators
+and accumulates a 30-bit sum over the 120 samples. The first stage forms three 12 by 4 partial
+products and the second adds them. The accumulator is split into two 15-bit halves, and the carry
+out of the low half is registered and added into the high half with the next product, so the
+loop is a 15-bit add. The sum it presents (high half plus that carry, over the low half) is exact
+in every cycle. Every column has its own register for the broadcast kernel sample and every row
+its own restart, because one register per row drove several hundred loads. At the end of a point the 217 accumulators
 move to a drain buffer and the next point starts in the following cycle. The drain buffer is a
 set of flip-flop shift chains. It loads all 217 sums in one cycle and shifts out four per cycle,
 so no RAM could hold it. When the drain buffer is still busy as a point ends, the accumulators hold

@@ -236,6 +236,7 @@ module pst_corr
         .KERNEL_SAMPLES(KERNEL_SAMPLES)
     ) u_row (
         .clk                 (clk),
+        .rst_n               (rst_n),
         .band_corr_seg_valid (band_corr_seg_valid),
         .band_corr_seg_index (band_corr_seg_index),
         .band_corr_seg_word  (band_corr_seg_word[row]),
@@ -245,7 +246,7 @@ module pst_corr
         .corr_row_kern_load  (corr_row_kern_load),
         .corr_row_valid_s1   (valid_s1),
         .corr_row_valid_s2   (valid_s2),
-        .corr_row_restart_s2 (restart_s2),
+        .corr_row_restart_s1 (restart_s1),
         .row_corr_sum        (row_corr_sum[row])
     );
 

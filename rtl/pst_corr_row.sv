@@ -15,6 +15,7 @@ module pst_corr_row
     localparam int unsigned SEG_INDEX_W = (SEG_WORDS > 1) ? $clog2(SEG_WORDS) : 1
 ) (
     input logic clk,
+    input logic rst_n,
 
     // Segment load
     input logic                   band_corr_seg_valid,
@@ -31,7 +32,7 @@ module pst_corr_row
     input logic                       corr_row_kern_load,
     input logic                       corr_row_valid_s1,
     input logic                       corr_row_valid_s2,
-    input logic                       corr_row_restart_s2,
+    input logic                       corr_row_restart_s1,
 
     output logic [ARRAY_COLS-1:0][SKS_W-1:0] row_corr_sum
 );
@@ -72,14 +73,25 @@ module pst_corr_row
     end
   end
 
-  // Each row keeps its own copy of the kernel sample so that one register drives one row.
-  // Synthesis must not merge the copies.
+  // Every column keeps its own copy of the kernel sample, so that one register drives one
+  // multiplier, and the row keeps its own restart. Shared registers left nets of several hundred
+  // loads that synthesis did not buffer in time. Synthesis must not merge the copies.
   (* keep *)
-  logic signed [SAMPLE_W-1:0] kern_sample_q;
+  logic [ARRAY_COLS-1:0][SAMPLE_W-1:0] kern_sample_q;
+  (* keep *)
+  logic restart_s2_q;
 
   always_ff @(posedge clk) begin
     if (corr_row_kern_load) begin
-      kern_sample_q <= corr_row_kern_sample;
+      kern_sample_q <= {ARRAY_COLS{corr_row_kern_sample}};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_s2_q <= 1'b0;
+    end else begin
+      restart_s2_q <= corr_row_restart_s1;
     end
   end
 
@@ -87,12 +99,12 @@ module pst_corr_row
   for (genvar col = 0; col < ARRAY_COLS; col++) begin : g_pe
     pst_corr_pe u_pe (
         .clk                (clk),
-        .corr_pe_kern_sample(kern_sample_q),
+        .corr_pe_kern_sample(kern_sample_q[col]),
         .corr_pe_seg_sample (seg_tap_q[col]),
         .corr_pe_valid_s0   (corr_row_tap_valid),
         .corr_pe_valid_s1   (corr_row_valid_s1),
         .corr_pe_valid_s2   (corr_row_valid_s2),
-        .corr_pe_restart_s2 (corr_row_restart_s2),
+        .corr_pe_restart_s2 (restart_s2_q),
         .pe_corr_sum        (row_corr_sum[col])
     );
   end

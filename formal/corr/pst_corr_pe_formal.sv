@@ -61,6 +61,7 @@ module pst_corr_pe_formal (
     if (started_q) begin
       if (loaded_s1_q) begin
         assert (u_gated.high_s1 == u_reference.high_s1);
+        assert (u_gated.mid_s1 == u_reference.mid_s1);
         assert (u_gated.low_s1 == u_reference.low_s1);
       end
       if (loaded_s2_q && moved_s2_q) begin
