@@ -153,10 +153,18 @@ module pst_peak_argmax
   end
 
   // Stage 3: best of the beat
-  logic       valid_s3;
-  logic       first_s3;
-  logic       last_s3;
-  candidate_t beat_best_s3;
+  logic                   valid_s3;
+  logic                   first_s3;
+  logic                   last_s3;
+  candidate_t             beat_best_s3;
+  logic       [KEY_W-1:0] beat_key_s3;
+  logic       [KEY_W-1:0] pair_key_s2  [2];
+
+  for (genvar pair = 0; pair < 2; pair++) begin : g_pair_key
+    assign pair_key_s2[pair] = candidate_key(
+        pair_s2[pair].valid, pair_s2[pair].value, pair_s2[pair].row, pair_s2[pair].col
+    );
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,12 +181,21 @@ module pst_peak_argmax
   always_ff @(posedge clk) begin
     if (valid_s2) begin
       beat_best_s3 <= better(pair_s2[0], pair_s2[1]);
+      beat_key_s3  <= (pair_key_s2[0] > pair_key_s2[1]) ? pair_key_s2[0] : pair_key_s2[1];
     end
   end
 
   // Stage 4: running best of the point
-  candidate_t best_q;
-  logic       done_q;
+  // The keys travel with the candidates, so the loop through best_q is one compare and a mux.
+  // Its valid bit is read from best_key_q
+  /* verilator lint_off UNUSEDSIGNAL */
+  candidate_t             best_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [KEY_W-1:0] best_key_q;
+  logic                   done_q;
+  logic                   best_take;
+
+  assign best_take = first_s3 || (beat_key_s3 > best_key_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,7 +207,10 @@ module pst_peak_argmax
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      best_q <= first_s3 ? beat_best_s3 : better(beat_best_s3, best_q);
+      if (best_take) begin
+        best_q     <= beat_best_s3;
+        best_key_q <= beat_key_s3;
+      end
     end
   end
 
