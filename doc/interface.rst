@@ -669,7 +669,7 @@ ahead of a point when it is dispatched.
    * - C\ :sub:`corr`
      - Last load word
      - Capture into an empty drain buffer
-     - Fixed, from the correlator proof
+     - 32
    * - D
      - First drain beat
      - Last drain beat, plus one (``DRAIN_CYCLES``)
@@ -677,15 +677,15 @@ ahead of a point when it is dispatched.
    * - N
      - Drain beat into the norm lanes
      - Candidate beat out of them (``NORM_LATENCY``)
-     - 16, at most 23
+     - 22
    * - P
      - First beat of a point at the peak unit
      - ``peak_norm_ready`` high again
-     - 96, proved 65
+     - 96, checked in every simulation
    * - R
      - First beat of a point at the peak unit
      - Record offered to the write side
-     - 104
+     - Proved at the proof size only
    * - W
      - Record offered
      - Record taken by ``pst_wdma``
@@ -718,16 +718,18 @@ comes two cycles after the capture at the earliest. One turn of the ready loop, 
 beat to the next one on the same array, is N + P + 2 cycles: the lanes, the peak unit, one cycle
 for ``norm_corr_ready`` to follow and one for the drain to start.
 
-At full size with N = 23 and P = 96, A is 67 and F is 188 as long as C is at most 185 cycles, so
-T = 211 + R + W + S = 315 + W + S. The record bound of 1,024 then holds when W + S is at most 709,
-for example when W is at most 141 and S takes its full 4 × W. With N = 16, F is 174 and T = 294 +
-W + S. A loop of N + P + 2 cycles longer than the 120 cycles of a point does not break the record
-bound, because the drain buffer then holds the next dispatch back, but it lowers the throughput.
-With P = 96 that would happen from N = 23 on, and with the proved 65 the loop is 90 cycles at
-N = 23.
+At full size with N = 22 and P = 96, A is 66 and F is 186 as long as C is at most 184 cycles, so T =
+208 + R + W + S. The record bound of 1,024 then holds when R + W + S is at most 816. The correlator
+captures a point KERNEL_SAMPLES + 3 cycles after the beat that starts its last line (proved at the
+proof size), which gives C = H × B + KERNEL_SAMPLES + 3 = 147 cycles at full size. R at full size
+was proved as 104 cycles before the fit and the divider gained pipeline stages for timing, and that
+proof no longer finishes, so the full-size sum is not proved. The top-level tests check the whole
+bound on every point. A loop of N + P + 2 cycles longer than the 120 cycles of a point does not
+break the record bound, because the drain buffer then holds the next dispatch back, but it lowers
+the throughput. With N = 22 and P = 96 the loop is exactly 120 cycles.
 
-At the reduced size (a 2 by 3 array, a 3 by 2 kernel and B = 8) the proofs use L = 15, P = 40 and R
-= 79, and the band dispatches the next point within 100 cycles of the previous one when its line
+At the reduced size (a 2 by 3 array, a 3 by 2 kernel and B = 8) the proofs use L = 15, P = 100 and R
+= 160, and the band dispatches the next point within 100 cycles of the previous one when its line
 source takes a request within 4 cycles and sends a beat of every stream with lines outstanding at
 least every 4 cycles. The top-level tests check the record bound on every point and the dispatch
 bound on every point after the first of its job, and leave out of both counts the cycles in which
