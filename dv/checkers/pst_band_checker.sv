@@ -53,7 +53,13 @@ module pst_band_checker
     input logic        [ SEARCH_RAMS-1:0] sram_read_s0,
     input logic        [ SEARCH_RAMS-1:0] sram_write_s1,
     input logic        [    REF_RAMS-1:0] rram_read_s0,
-    input logic        [    REF_RAMS-1:0] rram_write_s1
+    input logic        [    REF_RAMS-1:0] rram_write_s1,
+    input logic                           search_req_pending,
+    input logic        [     LINES_W-1:0] search_req_line,
+    input logic                           search_req_take,
+    input logic                           ref_req_pending,
+    input logic        [     LINES_W-1:0] ref_req_line,
+    input logic                           ref_req_take
 );
 
   localparam int unsigned BEAT = beat_cycles(KERNEL_SAMPLES, ARRAY_COLS);
@@ -455,5 +461,29 @@ module pst_band_checker
       band_csr_idle && running |-> !band_rdma_req_valid && requested_q[0] == filled_q[0]
           && requested_q[1] == filled_q[1] && !points_left)
   else $error("band idle with fills expected or points left");
+
+  // Line requests go to the stream whose line is needed by the earlier point row
+  function automatic int first_row(input int line, input int unsigned reach);
+    int row;
+    row = line - int'(reach);
+    if (row < 0) begin
+      row = 0;
+    end
+    return (row + int'(pst_pkg::GRID_STEP_Y) - 1) / int'(pst_pkg::GRID_STEP_Y);
+  endfunction
+
+  a_request_order_search :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_req_take && ref_req_pending
+      |-> first_row(int'(search_req_line), SEARCH_ABOVE) <= first_row(int'(ref_req_line), REF_ABOVE))
+  else $error("search line %0d requested ahead of reference line %0d of an earlier point row",
+              search_req_line, ref_req_line);
+
+  a_request_order_ref :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_req_take && search_req_pending
+      |-> first_row(int'(ref_req_line), REF_ABOVE) <= first_row(int'(search_req_line), SEARCH_ABOVE))
+  else $error("reference line %0d requested ahead of search line %0d of an earlier point row",
+              ref_req_line, search_req_line);
 
 endmodule
