@@ -412,7 +412,7 @@ module formal_rdma
     end
   end
 
-  // Helper invariants
+  // Supporting invariants
   localparam int unsigned LINE_DEPTH = 4;
   localparam int unsigned INFO_DEPTH = AXI_READ_OUTSTANDING;
   localparam int unsigned BEAT_DEPTH = 4;

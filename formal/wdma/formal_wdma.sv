@@ -462,7 +462,7 @@ module formal_wdma
     end
   end
 
-  // Helper invariants
+  // Supporting invariants
   localparam int unsigned RECORD_DEPTH = 2;
   localparam int unsigned RESPONSE_DEPTH = 4;
 
@@ -848,7 +848,7 @@ module formal_wdma
           assert (32'(stop_age_q) < ABORT_BOUND);
         end
 
-        // Helper invariants
+        // Supporting invariants
         if (started_q) begin
           assert (w_fires_q == 8'((({3'd0, w_count_q, 5'd0} > 8'(points_q))
                                    ? points_q : {w_count_q, 5'd0}) + 8'd1) / 2 + 8'(w_beat_q));
