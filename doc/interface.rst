@@ -370,8 +370,9 @@ The job status codes are 0 (done), 1 (read error) and 2 (write error). ``STATUS.
 from the cycle a job starts until its completion is posted, and ``STATUS.aborting`` from the cycle
 after its first error until then. ``STATUS.active_tag`` holds the tag of the running or last job.
 
-``irq`` is registered and equals the OR over the three causes of ``IRQ_STATUS`` and
-``IRQ_ENABLE`` as they were in the previous cycle.
+``IRQ_STATUS.completion_pending`` is high while the completion queue holds at least one entry,
+so it falls in the cycle after the pop of the last entry. ``irq`` is registered and equals the OR
+over the three causes of ``IRQ_STATUS`` and ``IRQ_ENABLE`` as they were in the previous cycle.
 
 Jobs
 ----
