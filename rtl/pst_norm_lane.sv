@@ -541,8 +541,8 @@ module pst_norm_lane
   logic signed [QUOTIENT_W:0] rounded;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The limit never engages, because one Newton step does not overshoot 1/sqrt and the
-  // truncations add less than 2^-29. It stays because the lane value is defined with it.
+  // The lane value is defined with this limit to 2^20, and the top-level tests do reach it, so it
+  // is no guard against an impossible case.
   assign quotient_limited = quotient_s21 > QUOTIENT_LIMIT ? QUOTIENT_LIMIT : quotient_s21;
 
   // For a negative num we halve ~q + 1 = -q, which is exactly -((q + 1) >> 1), and both signs

@@ -42,9 +42,9 @@ make lint test elab
 
 `bash .ci/run` installs the Python packages of `dv/requirements.txt` and runs the same targets
 plus `make coverage` (line and branch coverage), `make formal` (SymbiYosys proofs at reduced
-sizes) and `make mutants` for every unit. `make synth` (full-size synthesis and timing) runs
-outside CI. `make help` lists the targets. The tools behind each step and their versions are in
-`tools/README.rst`.
+sizes) and `make mutants` for every unit. `make synth` (full-size synthesis and timing) and
+`make pnr` (layout, equivalence and gate-level checks) run outside CI. `make help` lists the
+targets. The tools behind each step and their versions are in `tools/README.rst`.
 
 | Folder | Contents |
 |---|---|
@@ -54,52 +54,97 @@ outside CI. `make help` lists the targets. The tools behind each step and their 
 | `dv/tb/`, `dv/checkers/` | Top-level testbench and bound checker modules |
 | `dv/unit/` | Unit testbenches |
 | `dv/tests/cases/` | Top-level test cases |
-| `formal/` | Proofs at reduced sizes |
-| `syn/` | Timing constraints |
+| `dv/gate/` | Netlist testbenches and our simulation models of the RAM macros |
+| `dv/mutants/` | Mutant table |
+| `formal/` | Proofs at reduced sizes, and the equivalence proofs of mutants |
+| `syn/` | Timing constraints, layout settings and hooks |
 | `sw/` | C register header |
 
 ## Measured results
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Cycles per full frame pair, four jobs, 200-cycle read latency, 25 % stalls | 742,989 | at most 821,000 | `make test` (case `throughput_full`) |
+| Cycles per full frame pair, four jobs, 200-cycle read latency, 25 % stalls | 743,000 | at most 821,000 | `make test` (case `throughput_full`) |
 | Array utilization from the cycle count | 99.2 % | at least 90 % | `make test` (case `throughput_full`) |
 | Largest peak NCC error against double precision | 1 LSB of Q1.15 | at most 2 LSB | `make test` (cases `accuracy`, `speckle_shifts`) |
 | Largest displacement error against a double-precision fit, peak NCC at least 0.3 | 0.00057 sample | at most 1/256 sample | `make test` (case `accuracy`) |
 | RMS axial error on speckle, shifts from -3 to +3 samples | 0.021 sample | at most 0.05 sample | `make test` (case `speckle_shifts`) |
-| Worst negative slack at the slow corner, 575 MHz | -314.9 ps (total -226.5 ns) | 0 | `make synth` |
-| Cells and area of the full-size design | 966,300 cells, 165,921 um2 | | `make synth` |
+| Record latency from dispatch and dispatch gap, every point of every top-level case | @LATENCY@ | at most 1,024 and 4,096 cycles | `make test` |
+| Worst negative slack at the slow corner, 575 MHz, full size | -175.5 ps (total -4.4 ns) | 0 | `make synth` |
+| Worst slack by synthesis's estimate of the layout, full size | +6 ps | 0 or more | `make synth` |
+| Cells and area of the full-size design | 1,032,667 cells, 176,341 um2 | | `make synth` |
 | Inferred memory over 4,096 bits outside the RAM wrapper | none | none | `make synth` |
-| RTL line and branch coverage, with the exclusions of `dv/coverage_waivers.txt` | lines 3,083 of 3,083, branches 6,264 of 6,264 | at least 90 % | `make coverage` |
-| Mutants, 29 drawn lines across the units | 27 killed, 2 waived as equivalent | every one killed or proved equivalent, at most 2 waived | `make mutants` |
-| Proofs at reduced sizes | band safety by induction, band progress bounded at depth 128, array sums bounded at depth 56 | pass | `make formal` |
+@PNR_ROWS@
+| RTL line and branch coverage, with the exclusions of `dv/coverage_waivers.txt` | @COVERAGE@ | at least 90 % | `make coverage` |
+| Mutants, 30 drawn lines across the units | @MUTANTS@ | every one killed or proved equivalent, at most 2 waived | `make mutants` |
+| Proofs at reduced sizes | band safety and progress by induction, array operand routing, PE stage enables, accumulation, drain and latencies unbounded for every sample value, read manager and write manager safety by induction, write manager job and take bounds, norm control latency and peak ready and record bounds | pass | `make formal` |
+
+## Layout
+
+`make pnr` synthesizes each laid-out design for layout, places and routes it with the OpenROAD
+flow scripts at the ASAP7 slow (WC) and fast (BC) corners at 575 MHz, and reads the results with
+`scripts/pnr_figures.py`. It then proves the netlists equal to the RTL and runs the gate-level
+checks. `syn/config.mk` and `syn/pnr.sdc` serve every design. The full design has about a million
+cells, so `pst_top` is laid out at the Makefile's reduced size (a 2 by 3 array, a 3 by 2 kernel,
+6 search and 4 reference RAMs). It still holds about 300,000 cells, most of them in the two
+`pst_norm` instances, whose NCC lanes keep their full width at any size, and every unit is laid
+out inside it. `pst_norm` is also laid out alone at the full size, and so is `pst_peak`, whose lane
+RAM maps to the 64 by 22 macro only at that size.
+
+`make pnr-gate` runs the case `dv/gate/reduced_small.json` on the reduced top's synthesized and
+routed netlists in the simulator, with the platform's cell models and our own RAM models in
+`dv/gate`, and checks the records bit-exactly against the reference model resized to the reduced
+build. It also starts each netlist from X, with no random start, and requires irq, PREADY,
+PSLVERR, ARVALID, RREADY, AWVALID, WVALID and BREADY to be known once reset ends.
+
+## Release
+
+@RELEASE@
 
 ## Known issues
 
 Each line gives the issue and its reason. Tests that fail but stay in the suite are listed in
-`dv/known_issues.txt`, which is empty at present.
+`dv/known_issues.txt`.
 
-- Timing at 575 MHz is not met. `make synth` reports a worst negative slack of -314.9 ps at the
-  slow corner, all of the worst paths inside the NCC lanes of `pst_norm` (partial products of the
-  numerator and root, the Newton correction, the energy normalization). Wide adds in those stages
-  need more pipeline stages than the lane latency of 16 cycles leaves, so the fix needs a longer
-  lane. No timing exception is used.
-- The mutant table holds 29 rows, one fewer than the 30 drawn, because the line of one corr
-  mutant was rewritten. A later draw adds its replacement.
-- Layout (`make pnr`), equivalence of the routed netlists and the gate-level test are not built
-  yet, so no release has been made.
-- Array utilization is derived from the cycle count of the throughput case. The arrays' busy
-  cycles are not visible at the ports and are not counted.
-- The band's progress proof is bounded (depth 128), and a formal trace of a whole 16-point job
-  was not reached. That the band goes idle only after every point was dispatched is proved as a
-  safety property and shown complete in simulation only.
-- The array sum proof is bounded (depth 56) and limits the samples to small values, because a
-  full 12 by 12 multiplier did not decide. The multiplier is checked exhaustively in the unit test
-  instead.
+- Timing at 575 MHz is not met in `make synth` at the full size. The worst paths run from the
+  `axi_arready` port through the read manager's burst grant into the line address registers of
+  `pst_rdma_line`, after the 35 % of the cycle that the constraints give the partner. Two rounds
+  of pipelining took the norm lanes, the peak fit and divider, the correlator accumulators and
+  kernel fan-out and the write manager's record count from -314.9 ps to a best of -22.8 ps (the
+  peak argmax loop, on the tree before its keys were registered). On the landed tree the argmax
+  path is gone and the read address path reads -175.5 ps, while the same path showed +64 ps in an
+  earlier run, because synthesis places and sizes the shared logic differently from run to run.
+  Its estimate of the layout is met (+6 ps), and the reduced-size layout closes at both corners.
+  No timing exception is used apart from the reset paths.
+@EQ_ISSUE@
+- The array sum proofs leave the multiplier's arithmetic out, because every PE's product register
+  is a free value in them. The corr unit test runs a free-running PE through all 2^24 operand
+  pairs, and a proof ties the array's gated PEs to that PE. A direct proof of the 12 by 12
+  multiplier did not finish in ten minutes.
+- The band's progress proof closes by induction only with the band's proved properties taken as
+  assumptions. Its 100-cycle bound at the proof size comes from a cost argument, and its cover
+  reaches three dispatches, not a whole 16-point job, so the band going idle only after every
+  point was dispatched is shown complete in simulation only.
+- The full-size sum of the record latency bound is not proved. The peak unit's ready loop (96
+  cycles) and record latency are proved at the proof size only, because the full-size proof no
+  longer finishes since the fit and divider gained pipeline stages. The write manager's bound is
+  proved on the 4 by 4 grid, where no record waits for the write channel. The top-level tests
+  check the whole bound on every point.
+- The mutant m23 is equivalent at the full size only. At the reduced size the search window
+  starts 2 lines below the point, so the mutated bit matters there, and the mutant runs only
+  against the full-size band test.
+- At the reduced size of the gate-level test every point is a lateral edge, so no record is valid
+  and the threshold path is not exercised at gate level. The CONFIG register reads the full-size
+  geometry there too, as the specification fixes it.
+- The rdma checker requires no new read address in the cycle of the error pulse, which is
+  stricter than the specification allows. No test has fired it.
 - Line coverage counts procedural lines only, because Verilator does not count continuous
   assignments, so the line figure overstates what was exercised.
 - Two cover points are excluded with their reason in `dv/coverage_waivers.txt`: read
   backpressure never occurs because the band always takes fill beats, and write response
   backpressure never occurs because `pst_wdma` holds BREADY high.
-- Two mutants are waived as equivalent, each with its reason in `dv/mutants/table.csv` (m19, m23).
-  Neither was proved equivalent with a tool.
+- Array utilization is derived from the cycle count of the throughput case. The arrays' busy
+  cycles are not visible at the ports and are not counted.
+- A unit laid out alone gives its neighbours 20 % of the cycle at its ports, and the port delays
+  refer to an ideal clock. The unit-to-unit paths are timed only inside the reduced top. One
+  router seed was run, and no DRC deck beyond the router's own check exists for ASAP7 here.
