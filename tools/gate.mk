@@ -23,8 +23,18 @@ eq_ref_run = $(EQ_REF_TOOL) ref --top $(3) $(addprefix --lib ,$(5)) $(addprefix 
 
 # Findings that would let an x, a latch or an undriven net through unseen. A constant x of a unique
 # case (x Const) is an unreachable default, and golden_x free makes the netlist match any value.
+# full_case passes where the line is a unique or priority case for the same reason: the values that
+# no item names are free in the reference, and the netlist must match each of them. A full_case
+# pragma still fails, and so does a missing findings file.
 # $(call eq_ref_findings,FINDINGS)
-eq_ref_findings = grep -E '^(z|undriven|init|latch|full_case|parallel_case|case_equality|stop) ' $(1) || true
+eq_ref_findings = { [ -f $(1) ] || echo "missing $(1)"; grep -E '^(z|undriven|init|latch|full_case|parallel_case|case_equality|stop) ' $(1) || true; } | \
+  while read -r kind place; do \
+    file=$$(echo "$$place" | cut -d: -f1); line=$$(echo "$$place" | cut -d: -f2); \
+    if [ "$$kind" = full_case ] && [ -f "$$file" ] && \
+      sed -n "$${line}p" "$$file" | grep -qE '(^|[^[:alnum:]_])(unique|priority)[[:space:]]+case[[:space:]]*\(' && \
+      ! sed -n "$${line}p" "$$file" | grep -qE 'full_case'; then continue; fi; \
+    echo "$$kind $$place"; \
+  done
 
 # Job file, run in DIR with the inputs in DIR/in. Every clear comes from the reset synchronizer, so
 # the controls are declared plain, which lets the checker take the synchronizer's flop as the source
@@ -46,6 +56,29 @@ eq_job = { \
   echo "threads: $(EQ_THREADS)"; \
   echo "budget_wall_s: $(EQ_BUDGET_S)"; \
   echo "budget_rss_gb: $(EQ_RSS_GB)"; \
+  echo "report_json: report.json"; \
+  echo "log_file: eq.log"; \
+  } > $(1)/job.yaml
+
+# Job for the reset synchronizer of the reference against the RTL one, lowered to Yosys's gates.
+# Registers pair by name, and each may hold the complement of its partner.
+# $(call eq_sync_job,DIR,TOP,CLOCK)
+eq_sync_job = { \
+  echo "input_paths:"; \
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+  echo "verilog_design1_top: '$(2)'"; \
+  echo "verilog_design2_top: '$(2)'"; \
+  echo "liberty_files: []"; \
+  echo "mode: strict"; \
+  echo "polarity: either"; \
+  echo "golden_x: free"; \
+  echo "coarse_cells: true"; \
+  echo "fine_cells: both"; \
+  echo "clock: ['$(3)']"; \
+  echo "controls: plain"; \
+  echo "threads: 1"; \
+  echo "budget_wall_s: 60"; \
   echo "report_json: report.json"; \
   echo "log_file: eq.log"; \
   } > $(1)/job.yaml
