@@ -307,7 +307,13 @@ PHONY_PNR := pnr pnr-synth $(addprefix pnr-,$(PNR_DESIGNS))
 # NETLIST_BUILD names another build's layout folder, whose netlists are then taken as they are.
 NETLIST_BUILD ?= $(BUILD)/pnr
 EQ_NETLISTS ?= top/synth $(foreach d,$(PNR_DESIGNS),$(d)/route)
-EQ_RESULTS := $(foreach n,$(EQ_NETLISTS),$(BUILD)/equivalence/$(subst /,-,$(n)).result)
+EQ_RESULTS := $(BUILD)/equivalence/reset_sync.result \
+  $(foreach n,$(EQ_NETLISTS),$(BUILD)/equivalence/$(subst /,-,$(n)).result)
+
+# The reference reads the reset synchronizer with its chain inverted, as the netlist's flops hold
+# it. That copy is proved equal to the RTL synchronizer on its own, register by register.
+EQ_SYNC := dv/equivalence/pst_reset_sync.sv
+EQ_REF_F := $(BUILD)/equivalence/ref.f
 eq_design = $(firstword $(subst -, ,$(1)))
 eq_kind = $(lastword $(subst -, ,$(1)))
 
@@ -320,9 +326,15 @@ pnr-equivalence: $(EQ_RESULTS)
 	done; \
 	echo "pnr-equivalence: $$passed proved, $$failed failed"; [ $$failed -eq 0 ]
 
-$(BUILD)/equivalence/%/ref.v: $(RTL_DEPS) tools/gate.mk
+$(EQ_REF_F): $(RTL_F) $(EQ_SYNC)
 	@mkdir -p $(@D)
-	@if ! $(call eq_ref_run,$@,$(RTL_F),$(pnr_top_$*),$(pnr_params_$*),$(foreach m,$(MACROS),$(LIB_DIR)/$(m).lib),$(MACROS),$(pnr_keep_$*)) \
+	@sed -e 's|^rtl/pst_reset_sync\.sv$$|$(EQ_SYNC)|' $< > $@.tmp
+	@grep -qx '$(EQ_SYNC)' $@.tmp || { rm -f $@.tmp; echo "$<: no rtl/pst_reset_sync.sv to replace"; exit 1; }
+	@mv $@.tmp $@
+
+$(BUILD)/equivalence/%/ref.v: $(RTL_DEPS) $(EQ_REF_F) tools/gate.mk
+	@mkdir -p $(@D)
+	@if ! $(call eq_ref_run,$@,$(EQ_REF_F),$(pnr_top_$*),$(pnr_params_$*),$(foreach m,$(MACROS),$(LIB_DIR)/$(m).lib),$(MACROS),$(pnr_keep_$*)) \
 	  > $(@D)/ref.log 2>&1; then cat $(@D)/ref.log; rm -f $@; exit 1; fi
 	@findings=$$($(call eq_ref_findings,$@.findings)); \
 	if [ -n "$$findings" ]; then echo "$$findings"; rm -f $@; echo "reference of $*: findings above"; exit 1; fi
@@ -342,6 +354,25 @@ $(BUILD)/equivalence/%.result: $$(BUILD)/equivalence/$$(call eq_design,$$*)/ref.
 	if ($(call eq_run,$(basename $@))) > $(basename $@)/run.log 2>&1; then code=0; else code=$$?; fi; \
 	echo $$(( $$(date +%s) - start )) > $(basename $@)/seconds; \
 	$(call eq_verdict,$$code) > $@; echo "$$(cat $@) $*"
+
+# The inverted synchronizer, lowered to gates by Yosys, against the RTL one
+EQ_SYNC_DIR := $(BUILD)/equivalence/reset_sync
+EQ_SYNC_LOWER := read_verilog -sv $(EQ_SYNC); hierarchy -top pst_reset_sync; proc; opt; techmap; \
+  opt_clean; write_verilog -noattr -noexpr $(EQ_SYNC_DIR)/in/net.v
+$(BUILD)/equivalence/reset_sync.result: $(EQ_SYNC) rtl/pst_reset_sync.sv tools/gate.mk
+	@rm -rf $(EQ_SYNC_DIR) $@
+	@mkdir -p $(EQ_SYNC_DIR)/in
+	@echo rtl/pst_reset_sync.sv > $(EQ_SYNC_DIR)/rtl.f
+	@if ! $(call eq_ref_run,$(EQ_SYNC_DIR)/in/ref.v,$(EQ_SYNC_DIR)/rtl.f,pst_reset_sync,,,,) \
+	  > $(EQ_SYNC_DIR)/ref.log 2>&1; then cat $(EQ_SYNC_DIR)/ref.log; exit 1; fi
+	@findings=$$($(call eq_ref_findings,$(EQ_SYNC_DIR)/in/ref.v.findings)); \
+	if [ -n "$$findings" ]; then echo "$$findings"; echo "reference of reset_sync: findings above"; exit 1; fi
+	@yosys -q -p '$(EQ_SYNC_LOWER)' > $(EQ_SYNC_DIR)/lower.log 2>&1 || { cat $(EQ_SYNC_DIR)/lower.log; exit 1; }
+	@$(call eq_sync_job,$(EQ_SYNC_DIR),pst_reset_sync,clk)
+	@start=$$(date +%s); \
+	if ($(call eq_run,$(EQ_SYNC_DIR))) > $(EQ_SYNC_DIR)/run.log 2>&1; then code=0; else code=$$?; fi; \
+	echo $$(( $$(date +%s) - start )) > $(EQ_SYNC_DIR)/seconds; \
+	$(call eq_verdict,$$code) > $@; echo "$$(cat $@) reset_sync"
 
 # One case of the reduced top on its netlists, from synthesis for layout and routed, and the reset
 # check from X on each. The case is first run on the RTL at the same size, so a fault of the
