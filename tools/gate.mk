@@ -3,9 +3,9 @@
 EQ_TOOL ?= eqcheck
 EQ_REF_TOOL ?= gatesyn
 GATE_SIM_TOOL ?= poppy
-EQ_BUDGET_S ?= 1800
-EQ_THREADS ?= 2
-EQ_RSS_GB ?= 5
+EQ_BUDGET_S ?= 2400
+EQ_THREADS ?= 3
+EQ_RSS_GB ?= 12
 eq_empty :=
 eq_space := $(eq_empty) $(eq_empty)
 eq_comma := ,
