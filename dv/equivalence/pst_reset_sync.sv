@@ -1,9 +1,9 @@
-// Reset synchronizer as the equivalence checker's reference reads it, holding the inverted chain
+// Reset synchronizer with its chain inverted, read by the equivalence reference
 //
-// The ASAP7 flops store the complement of their D pin, so the routed synchronizer holds the inverse
-// of rtl/pst_reset_sync.sv. The checker's rule on clears wants the flop that drives them to have a
+// The ASAP7 flops store the complement of their D pin, so the netlist's synchronizer holds the
+// inverse of rtl/pst_reset_sync.sv. The checker wants the flop that drives the clears to have a
 // partner of the same polarity in the reference, so the reference reads this copy instead. It is
-// proved equal to the RTL one register by register (make pnr-equivalence, reset_sync).
+// proved equal to the RTL one register by register (make pnr-equivalence, run reset_sync).
 module pst_reset_sync #(
     parameter int unsigned STAGES = 2
 ) (
