@@ -74,6 +74,33 @@ outside CI. `make help` lists the targets. The tools behind each step and their 
 | Mutants, 29 drawn lines across the units | 27 killed, 2 waived as equivalent | every one killed or proved equivalent, at most 2 waived | `make mutants` |
 | Proofs at reduced sizes | band safety by induction, band progress bounded at depth 128, array sums bounded at depth 56 | pass | `make formal` |
 
+## Layout
+
+`make pnr` lays out three designs on ASAP7 at 575 MHz and checks them at the slow (WC) and fast
+(BC) corners: the reduced top (`ARRAY_ROWS=2 ARRAY_COLS=3 KERNEL_SAMPLES=3 KERNEL_LINES=2
+SEARCH_RAMS=6 REF_RAMS=4`, with all eight units inside), and `pst_norm` and `pst_peak` alone at
+the full size, because the reduced size would shrink neither the NCC lanes nor the lane RAM. All
+three close at both corners. The figures below were measured on the RTL of commit 5f6588f and
+come from `build/pnr/<design>/figures.txt`.
+
+| Design | Setup slack WC, BC (ps) | Hold slack WC, BC (ps) | Cells | Cell area (um2) | Die area (um2) | DRC violations | Unrouted nets |
+|---|---|---|---|---|---|---|---|
+| Reduced `pst_top` | 18.1, 602.0 | 43.6, 15.3 | 305,460 and 10 RAM macros | 55,487.7 | 120,743.0 | 0 | 0 |
+| `pst_norm` | 394.8, 903.9 | 56.2, 13.2 | 108,088 | 14,110.4 | 30,214.1 | 0 | 0 |
+| `pst_peak` | 305.1, 945.6 | 48.3, 17.8 | 4,986 and 4 RAM macros | 927.9 | 2,009.1 | 0 | 0 |
+
+`make pnr-equivalence` proves each routed netlist, and the reduced top's netlist from synthesis,
+equal to the RTL at the same size, with the RAM macros compared at their pins and the check
+against added pulses on clocks and clears left on. The reduced top is proved whole, in one run
+each for the synthesized and the routed netlist (1,019 s and 616 s on three threads, at a peak near
+10 GB). The ASAP7 flops store the complement of their D input, so the netlist's reset synchronizer
+holds the inverse of the RTL's, and the checker would not take its last flop as the source of the
+clears. The reference therefore reads `dv/equivalence/pst_reset_sync.sv`, the same synchronizer
+with its chain inverted, and a run of its own proves that copy equal to `rtl/pst_reset_sync.sv`
+register by register. `make pnr-gate` runs the case `dv/gate/reduced_small.json` on the reduced
+top's RTL and on both of its netlists, and the reset check from X on each netlist. The tools
+behind these steps are described in `tools/README.rst`.
+
 ## Known issues
 
 Each line gives the issue and its reason. Tests that fail but stay in the suite are listed in
@@ -86,8 +113,8 @@ Each line gives the issue and its reason. Tests that fail but stay in the suite 
   lane. No timing exception is used.
 - The mutant table holds 29 rows, one fewer than the 30 drawn, because the line of one corr
   mutant was rewritten. A later draw adds its replacement.
-- Layout (`make pnr`), equivalence of the routed netlists and the gate-level test are not built
-  yet, so no release has been made.
+- Only the reduced top is laid out. At the full size `pst_norm` and `pst_peak` are laid out
+  alone, and the other units only at the reduced size inside the reduced top.
 - Array utilization is derived from the cycle count of the throughput case. The arrays' busy
   cycles are not visible at the ports and are not counted.
 - The band's progress proof is bounded (depth 128), and a formal trace of a whole 16-point job
