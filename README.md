@@ -69,37 +69,52 @@ targets. The tools behind each step and their versions are in `tools/README.rst`
 | Largest peak NCC error against double precision | 1 LSB of Q1.15 | at most 2 LSB | `make test` (cases `accuracy`, `speckle_shifts`) |
 | Largest displacement error against a double-precision fit, peak NCC at least 0.3 | 0.00057 sample | at most 1/256 sample | `make test` (case `accuracy`) |
 | RMS axial error on speckle, shifts from -3 to +3 samples | 0.021 sample | at most 0.05 sample | `make test` (case `speckle_shifts`) |
-| Record latency from dispatch and dispatch gap, every point of every top-level case | @LATENCY@ | at most 1,024 and 4,096 cycles | `make test` |
+| Record latency from dispatch and dispatch gap, every point of every top-level case | largest 311 and 100 cycles | at most 1,024 and 4,096 cycles | `make test` |
 | Worst negative slack at the slow corner, 575 MHz, full size | -175.5 ps (total -4.4 ns) | 0 | `make synth` |
 | Worst slack by synthesis's estimate of the layout, full size | +6 ps | 0 or more | `make synth` |
 | Cells and area of the full-size design | 1,032,667 cells, 176,341 um2 | | `make synth` |
 | Inferred memory over 4,096 bits outside the RAM wrapper | none | none | `make synth` |
-@PNR_ROWS@
-| RTL line and branch coverage, with the exclusions of `dv/coverage_waivers.txt` | @COVERAGE@ | at least 90 % | `make coverage` |
-| Mutants, 30 drawn lines across the units | @MUTANTS@ | every one killed or proved equivalent, at most 2 waived | `make mutants` |
+| Setup and hold slack at WC and BC, reduced top, 575 MHz | setup 18.1 and 602.0 ps, hold 43.6 and 15.3 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
+| Setup and hold slack at WC and BC, `pst_norm` and `pst_peak` alone, full size | setup at least 305.1 ps, hold at least 13.2 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
+| Routed and synthesized netlists proved equal to the RTL | reduced top (both), `pst_norm`, `pst_peak` | proved | `make pnr` (`pnr-equivalence`) |
+| Bit-exact case and reset from X on the reduced top's netlists | pass, synthesized and routed | pass | `make pnr` (`pnr-gate`) |
+| RTL line and branch coverage, with the exclusions of `dv/coverage_waivers.txt` | lines 3,181 of 3,199 (99.4 %), branches 6,583 of 6,638 (99.2 %), 57 cover points all hit | at least 90 % | `make coverage` |
+| Mutants, 30 drawn lines across the units | 29 killed, 1 proved equivalent by eqy (m23), none waived | every one killed or proved equivalent, at most 2 waived | `make mutants` |
 | Proofs at reduced sizes | band safety and progress by induction, array operand routing, PE stage enables, accumulation, drain and latencies unbounded for every sample value, read manager and write manager safety by induction, write manager job and take bounds, norm control latency and peak ready and record bounds | pass | `make formal` |
 
 ## Layout
 
-`make pnr` synthesizes each laid-out design for layout, places and routes it with the OpenROAD
-flow scripts at the ASAP7 slow (WC) and fast (BC) corners at 575 MHz, and reads the results with
-`scripts/pnr_figures.py`. It then proves the netlists equal to the RTL and runs the gate-level
-checks. `syn/config.mk` and `syn/pnr.sdc` serve every design. The full design has about a million
-cells, so `pst_top` is laid out at the Makefile's reduced size (a 2 by 3 array, a 3 by 2 kernel,
-6 search and 4 reference RAMs). It still holds about 300,000 cells, most of them in the two
-`pst_norm` instances, whose NCC lanes keep their full width at any size, and every unit is laid
-out inside it. `pst_norm` is also laid out alone at the full size, and so is `pst_peak`, whose lane
-RAM maps to the 64 by 22 macro only at that size.
+`make pnr` lays out three designs on ASAP7 at 575 MHz and checks them at the slow (WC) and fast
+(BC) corners: the reduced top (`ARRAY_ROWS=2 ARRAY_COLS=3 KERNEL_SAMPLES=3 KERNEL_LINES=2
+SEARCH_RAMS=6 REF_RAMS=4`, with all eight units inside), and `pst_norm` and `pst_peak` alone at
+the full size, because the reduced size would shrink neither the NCC lanes nor the lane RAM. All
+three close at both corners. The figures below were measured on the RTL of commit 5f6588f and
+come from `build/pnr/<design>/figures.txt`.
 
-`make pnr-gate` runs the case `dv/gate/reduced_small.json` on the reduced top's synthesized and
-routed netlists in the simulator, with the platform's cell models and our own RAM models in
-`dv/gate`, and checks the records bit-exactly against the reference model resized to the reduced
-build. It also starts each netlist from X, with no random start, and requires irq, PREADY,
-PSLVERR, ARVALID, RREADY, AWVALID, WVALID and BREADY to be known once reset ends.
+| Design | Setup slack WC, BC (ps) | Hold slack WC, BC (ps) | Cells | Cell area (um2) | Die area (um2) | DRC violations | Unrouted nets |
+|---|---|---|---|---|---|---|---|
+| Reduced `pst_top` | 18.1, 602.0 | 43.6, 15.3 | 305,460 and 10 RAM macros | 55,487.7 | 120,743.0 | 0 | 0 |
+| `pst_norm` | 394.8, 903.9 | 56.2, 13.2 | 108,088 | 14,110.4 | 30,214.1 | 0 | 0 |
+| `pst_peak` | 305.1, 945.6 | 48.3, 17.8 | 4,986 and 4 RAM macros | 927.9 | 2,009.1 | 0 | 0 |
+
+`make pnr-equivalence` proves each routed netlist, and the reduced top's netlist from synthesis,
+equal to the RTL at the same size, with the RAM macros compared at their pins and the check
+against added pulses on clocks and clears left on. The reduced top is proved whole, in one run
+each for the synthesized and the routed netlist (1,019 s and 616 s on three threads, at a peak near
+10 GB). The ASAP7 flops store the complement of their D input, so the netlist's reset synchronizer
+holds the inverse of the RTL's, and the checker would not take its last flop as the source of the
+clears. The reference therefore reads `dv/equivalence/pst_reset_sync.sv`, the same synchronizer
+with its chain inverted, and a run of its own proves that copy equal to `rtl/pst_reset_sync.sv`
+register by register. `make pnr-gate` runs the case `dv/gate/reduced_small.json` on the reduced
+top's RTL and on both of its netlists, and the reset check from X on each netlist. The tools
+behind these steps are described in `tools/README.rst`.
 
 ## Release
 
-@RELEASE@
+Release 1.0 is not made. `make pnr` passes and the CI targets pass, but `make synth` still
+reports negative slack at the slow corner for the full-size design, so its timing sign-off at
+575 MHz is open (first item below). The known issues hold no data corruption, no hang and no
+missing feature.
 
 ## Known issues
 
@@ -116,7 +131,6 @@ Each line gives the issue and its reason. Tests that fail but stay in the suite 
   earlier run, because synthesis places and sizes the shared logic differently from run to run.
   Its estimate of the layout is met (+6 ps), and the reduced-size layout closes at both corners.
   No timing exception is used apart from the reset paths.
-@EQ_ISSUE@
 - The array sum proofs leave the multiplier's arithmetic out, because every PE's product register
   is a free value in them. The corr unit test runs a free-running PE through all 2^24 operand
   pairs, and a proof ties the array's gated PEs to that PE. A direct proof of the 12 by 12
@@ -145,6 +159,8 @@ Each line gives the issue and its reason. Tests that fail but stay in the suite 
   backpressure never occurs because `pst_wdma` holds BREADY high.
 - Array utilization is derived from the cycle count of the throughput case. The arrays' busy
   cycles are not visible at the ports and are not counted.
-- A unit laid out alone gives its neighbours 20 % of the cycle at its ports, and the port delays
-  refer to an ideal clock. The unit-to-unit paths are timed only inside the reduced top. One
-  router seed was run, and no DRC deck beyond the router's own check exists for ASAP7 here.
+- Only the reduced top is laid out. At the full size `pst_norm` and `pst_peak` are laid out alone,
+  and the other units only at the reduced size inside the reduced top. A unit laid out alone gives
+  its neighbours 20 % of the cycle at its ports, and the port delays refer to an ideal clock. The
+  unit-to-unit paths are timed only inside the reduced top. One router seed was run, and no DRC deck
+  beyond the router's own check exists for ASAP7 here.
