@@ -158,13 +158,16 @@ module pst_peak_argmax
   logic                   last_s3;
   candidate_t             beat_best_s3;
   logic       [KEY_W-1:0] beat_key_s3;
-  logic       [KEY_W-1:0] pair_key_s2  [2];
+  logic       [KEY_W-1:0] pair_key_s2   [2];
+  logic                   pair_first_s2;
 
   for (genvar pair = 0; pair < 2; pair++) begin : g_pair_key
     assign pair_key_s2[pair] = candidate_key(
         pair_s2[pair].valid, pair_s2[pair].value, pair_s2[pair].row, pair_s2[pair].col
     );
   end
+
+  assign pair_first_s2 = pair_key_s2[0] > pair_key_s2[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -180,8 +183,8 @@ module pst_peak_argmax
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      beat_best_s3 <= better(pair_s2[0], pair_s2[1]);
-      beat_key_s3  <= (pair_key_s2[0] > pair_key_s2[1]) ? pair_key_s2[0] : pair_key_s2[1];
+      beat_best_s3 <= pair_first_s2 ? pair_s2[0] : pair_s2[1];
+      beat_key_s3  <= pair_first_s2 ? pair_key_s2[0] : pair_key_s2[1];
     end
   end
 
