@@ -35,6 +35,33 @@ module pst_ram_sp #(
         .wd_in  (ram_wdata),
         .rd_out (ram_rdata)
     );
+  end else if (DEPTH == 256 && WIDTH == 256) begin : g_macro_256x256
+    fakeram7_256x256 u_macro (
+        .clk    (clk),
+        .ce_in  (ram_enable),
+        .we_in  (ram_write),
+        .addr_in(ram_addr),
+        .wd_in  (ram_wdata),
+        .rd_out (ram_rdata)
+    );
+  end else if (DEPTH == 2048 && WIDTH == 39) begin : g_macro_2048x39
+    fakeram7_2048x39 u_macro (
+        .clk    (clk),
+        .ce_in  (ram_enable),
+        .we_in  (ram_write),
+        .addr_in(ram_addr),
+        .wd_in  (ram_wdata),
+        .rd_out (ram_rdata)
+    );
+  end else if (DEPTH == 64 && WIDTH == 256) begin : g_macro_64x256
+    fakeram7_64x256 u_macro (
+        .clk    (clk),
+        .ce_in  (ram_enable),
+        .we_in  (ram_write),
+        .addr_in(ram_addr),
+        .wd_in  (ram_wdata),
+        .rd_out (ram_rdata)
+    );
   end else begin : g_flops
     if (DEPTH * WIDTH > 4096) begin : g_too_large
       $error("pst_ram_sp: no macro for %0d x %0d", DEPTH, WIDTH);
