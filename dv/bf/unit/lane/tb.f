@@ -1,0 +1,6 @@
+rtl/pst_bf_pkg.sv
+rtl/pst_bf_lane_walk.sv
+rtl/pst_bf_lane.sv
+dv/checkers/pst_bf_lane_checker.sv
+dv/checkers/pst_bf_lane_bind.sv
+dv/bf/unit/lane/tb_lane.sv

@@ -1,0 +1,46 @@
+// Checker binding for pst_bf_lane
+bind pst_bf_lane pst_bf_lane_checker #(
+    .WORDS_W(WORDS_W)
+) u_pst_bf_lane_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .csr_unit_start(csr_unit_start),
+    .seq_lane_next_valid(seq_lane_next_valid),
+    .lane_seq_ready(lane_seq_ready),
+    .token_valid(seq_lane_token.valid),
+    .token_first(seq_lane_token.first),
+    .token_segment_first(seq_lane_token.segment_first),
+    .lane_chbuf_req_valid(lane_chbuf_req_valid),
+    .lane_chbuf_req_word(lane_chbuf_req_word),
+    .chbuf_lane_rsp_valid(chbuf_lane_rsp_valid),
+    .window_words(window_words),
+    .seed_take(seed_take),
+    .seed_held(seed_held_q),
+    .bank_active(bank_active_q),
+    .flight_valid(flight_q[2].valid),
+    .word_valid(stage_q[6].valid),
+    .word_first(stage_q[6].first),
+    .word_bank(stage_q[6].bank),
+    .word_index(word_s6),
+    .held_word_0(bank_word_q[0]),
+    .held_word_1(bank_word_q[1]),
+    .pair_valid(stage_q[7].valid),
+    .pair_bank(stage_q[7].bank),
+    .pair_slot_0(bank_slot_q[0]),
+    .pair_slot_1(bank_slot_q[1]),
+    .present_0(bank_present_q[0]),
+    .present_1(bank_present_q[1]),
+    .advance(advance),
+    .prefetch_pending(prefetch_q),
+    .prefetch_bank(prefetch_bank_q),
+    .prefetch_taken(req_take && req_source_q == SOURCE_PREFETCH),
+    .weight_valid(stage_q[9].valid),
+    .weight_first(stage_q[9].first),
+    .weight_segment_first(stage_q[9].segment_first),
+    .segment_pending(segment_pending_q),
+    .multiplier_segment({
+      mul_valid_q[3] && mul_kind_q[3] == JOB_SEGMENT,
+      mul_valid_q[2] && mul_kind_q[2] == JOB_SEGMENT,
+      mul_valid_q[1] && mul_kind_q[1] == JOB_SEGMENT
+    })
+);
