@@ -1,0 +1,38 @@
+// Checker binding for pst_bf_rdma
+bind pst_bf_rdma pst_bf_rdma_checker #(
+    .ELEMENTS(ELEMENTS),
+    .WINDOW_WORDS(WINDOW_WORDS),
+    .AXI_ID_W(AXI_ID_W)
+) u_pst_bf_rdma_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .csr_unit_job         (csr_unit_job),
+    .csr_unit_start       (csr_unit_start),
+    .seq_rdma_load_valid  (seq_rdma_load_valid),
+    .rdma_seq_load_ready  (rdma_seq_load_ready),
+    .seq_rdma_load        (seq_rdma_load),
+    .rdma_seq_load_done   (rdma_seq_load_done),
+    .rdma_seq_error       (rdma_seq_error),
+    .rdma_seq_idle        (rdma_seq_idle),
+    .rdma_chbuf_fill_valid(rdma_chbuf_fill_valid),
+    .rdma_chbuf_fill      (rdma_chbuf_fill),
+    .axi_arvalid          (axi_arvalid),
+    .axi_arready          (axi_arready),
+    .axi_arid             (axi_arid),
+    .axi_araddr           (axi_araddr),
+    .axi_arlen            (axi_arlen),
+    .axi_arsize           (axi_arsize),
+    .axi_arburst          (axi_arburst),
+    .axi_arcache          (axi_arcache),
+    .axi_arprot           (axi_arprot),
+    .axi_rvalid           (axi_rvalid),
+    .axi_rready           (axi_rready),
+    .axi_rdata            (axi_rdata),
+    .axi_rresp            (axi_rresp),
+    .axi_rlast            (axi_rlast),
+    .stop_now             (stop_now),
+    .word_ready           (word_ready),
+    .fetch_active_q       (fetch_active_q),
+    .issue_push           (issue_push),
+    .ar_not_full          (ar_not_full)
+);
