@@ -12,10 +12,29 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-TABLE = ROOT / "dv/mutants/table.csv"
-WORK = ROOT / "build/mutants"
 FIELDS = ["id", "unit", "file", "line", "operator", "old", "new", "test", "waiver"]
-UNITS = ["csr", "rdma", "band", "corr", "wstat", "norm", "peak", "wdma"]
+
+# Each block has a table of its own, and its test names carry the block's folder
+BLOCKS = {
+    "tracker": {
+        "table": "dv/mutants/table.csv", "work": "build/mutants", "file_list": "rtl/pst_top.f",
+        "prefix": "pst_", "id": "m", "unit_tests": "dv/unit", "cases": "dv/tests/cases",
+        "test_prefix": "",
+        "units": ["csr", "rdma", "band", "corr", "wstat", "norm", "peak", "wdma"],
+        "shared": {"pst_pkg", "pst_top", "pst_ram_sp", "pst_reset_sync"},
+    },
+    "bf": {
+        "table": "dv/mutants/bf_table.csv", "work": "build/bf-mutants",
+        "file_list": "rtl/pst_bf_top.f", "prefix": "pst_bf_", "id": "b",
+        "unit_tests": "dv/bf/unit", "cases": "dv/tests/cases/bf", "test_prefix": "bf/",
+        "units": ["csr", "seq", "rdma", "chbuf", "seed", "lane", "sum", "wdma"],
+        "shared": {"pst_bf_pkg", "pst_bf_top", "pst_ram_sp", "pst_reset_sync", "pst_fifo"},
+    },
+}
+BLOCK = BLOCKS["tracker"]
+TABLE = ROOT / BLOCK["table"]
+WORK = ROOT / BLOCK["work"]
+UNITS = BLOCK["units"]
 COPIED = ["Makefile", "rtl", "dv", "scripts", "tools", "lint"]
 MAX_WAIVED = 2
 PROOF_TIMEOUT = 600
@@ -46,9 +65,9 @@ PLAIN = re.compile(r"(?<![\w'.$])(\d+)(?![\w'.])")
 
 
 def design_files():
-    """The files of rtl/pst_top.f, keyed by module name."""
+    """The files of the block's file list, keyed by module name."""
     files = {}
-    for line in (ROOT / "rtl/pst_top.f").read_text().splitlines():
+    for line in (ROOT / BLOCK["file_list"]).read_text().splitlines():
         line = line.split("//")[0].strip()
         if line and not line.startswith(("-", "+")):
             files[Path(line).stem] = line
@@ -58,10 +77,10 @@ def design_files():
 def unit_files():
     """Each unit's own RTL file and the files of the modules it instantiates."""
     files = design_files()
-    shared = {"pst_pkg", "pst_top", "pst_ram_sp", "pst_reset_sync"}
+    shared = BLOCK["shared"]
     owner = {}
     for unit in UNITS:
-        stack = ["pst_" + unit]
+        stack = [BLOCK["prefix"] + unit]
         while stack:
             module = stack.pop()
             if module in owner or module in shared or module not in files:
@@ -304,11 +323,11 @@ def write_table(rows):
 def default_test(path):
     """The unit tests whose file list holds the file, or else every top-level case."""
     tests = []
-    for file_list in sorted((ROOT / "dv/unit").glob("*/tb.f")):
+    for file_list in sorted((ROOT / BLOCK["unit_tests"]).glob("*/tb.f")):
         listed = [line.strip().removeprefix("./") for line in file_list.read_text().splitlines()]
         if path in listed:
-            tests.append(f"unit/{file_list.parent.name}")
-    return " ".join(tests) or "case/*"
+            tests.append(f"{BLOCK['test_prefix']}unit/{file_list.parent.name}")
+    return " ".join(tests) or f"{BLOCK['test_prefix']}case/*"
 
 
 def draw(args):
@@ -321,13 +340,14 @@ def draw(args):
     picked = shuf(control, control_count) + shuf(datapath, args.count - control_count)
     owners = unit_files()
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    prefix = BLOCK["id"]
     for entry in picked:
         path, number = entry.rsplit(":", 1)
         old = (ROOT / path).read_text().splitlines()[int(number) - 1]
         options = faults(code_part(old))
         operator = shuf(sorted(options), 1)[0]
         rows.append({
-            "id": f"m{next_id:02d}", "unit": owners[path], "file": path, "line": number,
+            "id": f"{prefix}{next_id:02d}", "unit": owners[path], "file": path, "line": number,
             "operator": operator, "old": old.strip(), "new": options[operator].strip(),
             "test": default_test(path), "waiver": "",
         })
@@ -359,10 +379,11 @@ def locate(row):
 
 
 def expand_tests(row):
-    cases = sorted(p.stem for p in (ROOT / "dv/tests/cases").glob("*.json"))
+    cases = sorted(p.stem for p in (ROOT / BLOCK["cases"]).glob("*.json"))
+    every = f"{BLOCK['test_prefix']}case/*"
     tests = []
     for test in row["test"].split():
-        tests += [f"case/{c}" for c in cases] if test == "case/*" else [test]
+        tests += [f"{BLOCK['test_prefix']}case/{c}" for c in cases] if test == every else [test]
     return tests
 
 
@@ -436,7 +457,7 @@ def run_mutant(row, tests, sim, timeout):
 
 def run(args):
     rows = read_table()
-    units = [unit.removeprefix("pst_") for unit in args.units.split()]
+    units = [unit.removeprefix(BLOCK["prefix"]) for unit in args.units.split()]
     if not units:
         sys.exit("no unit given (UNITS=\"...\")")
     if not rows:
@@ -513,6 +534,7 @@ def prune(args):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="tracker")
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw", help="draw new lines and add their rows")
     draw_parser.add_argument("--count", type=int, default=30)
@@ -526,6 +548,11 @@ def main():
     prune_parser = commands.add_parser("prune", help="drop rows that did not build or are gone")
     prune_parser.set_defaults(action=prune)
     args = parser.parse_args()
+    global BLOCK, TABLE, WORK, UNITS
+    BLOCK = BLOCKS[args.block]
+    TABLE = ROOT / BLOCK["table"]
+    WORK = ROOT / BLOCK["work"]
+    UNITS = BLOCK["units"]
     sys.exit(args.action(args))
 
 
