@@ -445,7 +445,9 @@ sequence below has finished. Its completion entry then enters the completion que
 job can start in the following cycle.
 
 A completion entry holds the tag, the status, the window-overflow flag, the overflow count and the
-saturated sample count (see Arithmetic). The status codes are 0 (done), 1 (read error), 2 (write
+saturated sample count (see Arithmetic). For a job that ends in error or abort the counts cover
+what was processed before it stopped, which depends on timing, so they are at most the counts of
+the whole job. The status codes are 0 (done), 1 (read error), 2 (write
 error) and 3 (aborted). Both counts saturate at 2^24 - 1. ``COMPLETION_OVERFLOW`` and
 ``COMPLETION_SATURATED`` show the head entry without removing it, and read zero when the queue is
 empty. A read of ``COMPLETION`` returns the head entry with bit 31 set and removes it. A read of
@@ -626,9 +628,12 @@ Reduced builds
 
 ``pst_bf_top`` takes the parameters ``ELEMENTS``, ``BAND_SAMPLES``, ``WINDOW_WORDS``,
 ``MAX_LINES`` and ``MAX_SAMPLES`` (full values 128, 256, 32, 192 and 2,048). The lines per group
-stay 4. A reduced build uses these values in place of 128, 256, 512, 192 and 2,048 everywhere
-above, including the push checks, and each RAM of the channel buffer then serves ELEMENTS / 8
-lanes or all of them when ELEMENTS is below 8. ``CONFIG`` shows the build's sizes.
+stay 4. A reduced build uses E = ``ELEMENTS``, B = ``BAND_SAMPLES``, a largest window of
+16 x ``WINDOW_WORDS`` samples and the frame limits ``MAX_LINES`` and ``MAX_SAMPLES`` everywhere
+above, including the push checks, and a line segment of band b is then written at
+``OUT_BASE + l × OUT_PITCH + 2 × B × b``. B must be a power of two of at least 16. The channel
+buffer has max(1, E / 8) RAMs per half, each serving up to 8 lanes. ``CONFIG`` shows the build's
+sizes.
 
 Unit interfaces
 ---------------
