@@ -33,6 +33,24 @@ REDUCED := ARRAY_ROWS=2 ARRAY_COLS=3 KERNEL_SAMPLES=3 KERNEL_LINES=2 SEARCH_RAMS
 CONFIGS := full reduced
 params_full :=
 params_reduced := $(REDUCED)
+top_full := $(TOP)
+top_reduced := $(TOP)
+rtl_f_full := $(RTL_F)
+rtl_f_reduced := $(RTL_F)
+
+# Beamformer
+BF_TOP := pst_bf_top
+BF_RTL_F := rtl/pst_bf_top.f
+BF_UNIT_MODULES := pst_bf_csr pst_bf_seq pst_bf_rdma pst_bf_chbuf pst_bf_seed pst_bf_lane \
+  pst_bf_sum pst_bf_wdma
+BF_REDUCED := ELEMENTS=8 BAND_SAMPLES=16 MAX_LINES=8 MAX_SAMPLES=64
+CONFIGS += bf-full bf-reduced
+params_bf-full :=
+params_bf-reduced := $(BF_REDUCED)
+top_bf-full := $(BF_TOP)
+top_bf-reduced := $(BF_TOP)
+rtl_f_bf-full := $(BF_RTL_F)
+rtl_f_bf-reduced := $(BF_RTL_F)
 
 # ASAP7 slow corner and RAM macros
 FLOW_HOME ?= /opt/orfs/flow
@@ -47,6 +65,10 @@ SLOW_LIBS := $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 # The macro libraries declare nanoseconds, so they go last and the cells' picoseconds set the unit
 SYNTH_LIBS := $(SLOW_LIBS) $(foreach m,$(MACROS),$(LIB_DIR)/$(m).lib)
 MACRO_MODELS := $(foreach m,$(MACROS),$(PLATFORM_DIR)/verilog/$(m).v)
+BF_MACROS := fakeram7_256x256 fakeram7_2048x39 fakeram7_64x256
+BF_MACRO_MODELS := $(foreach m,$(BF_MACROS),$(firstword $(wildcard $(PLATFORM_DIR)/verilog/$(m).v \
+  $(PLATFORM_DIR)/verilog/$(m).sv)))
+BF_SYNTH_LIBS := $(SLOW_LIBS) $(foreach m,$(BF_MACROS),$(LIB_DIR)/$(m).lib)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_THREADS ?= 2
 
@@ -85,11 +107,11 @@ help:
 lint: $(foreach c,$(CONFIGS),lint-verilator-$(c) lint-slang-$(c))
 
 lint-verilator-%:
-	verilator --lint-only -Wall --top-module $(TOP) lint/verilator.vlt -f $(RTL_F) \
+	verilator --lint-only -Wall --top-module $(top_$*) lint/verilator.vlt -f $(rtl_f_$*) \
 	  $(addprefix -G,$(params_$*))
 
 lint-slang-%:
-	slang -f lint/slang.f -f $(RTL_F) --top $(TOP) $(addprefix -G ,$(params_$*))
+	slang -f lint/slang.f -f $(rtl_f_$*) --top $(top_$*) $(addprefix -G ,$(params_$*))
 
 # Synthesis lint
 
@@ -98,7 +120,7 @@ elab: $(foreach c,$(CONFIGS),elab-$(c))
 elab-%:
 	@mkdir -p $(BUILD)/elab
 	@log=$(BUILD)/elab/$*.log; \
-	if ! $(call elab_run,$(RTL_F),$(TOP),$(params_$*),$(MACRO_MODELS)) > $$log 2>&1; then \
+	if ! $(call elab_run,$(rtl_f_$*),$(top_$*),$(params_$*),$(MACRO_MODELS) $(BF_MACRO_MODELS)) > $$log 2>&1; then \
 	  cat $$log; echo "elab $*: failed"; exit 1; \
 	fi; \
 	findings=$$($(call elab_findings,$$log)); \
@@ -107,12 +129,15 @@ elab-%:
 
 # Tests
 
-test: $(call test_results,$(SIMS)) | model-test
+include dv/bf/bf.mk
+
+test: $(call test_results,$(SIMS)) $(BF_TEST_RESULTS) | model-test
 	@$(RUN_TEST) --summary $(KNOWN_ISSUES) $^
 
-# The reference model's own checks against hand-worked values
+# The reference models' own checks against hand-worked values
 model-test:
 	python3 dv/model/test_model.py
+	python3 dv/model/test_bf_model.py
 
 unit_base = $(patsubst pst_%,%,$(1))
 unit_dut = $(if $(wildcard rtl/pst_$(call unit_base,$(1)).sv),pst_$(call unit_base,$(1)))
@@ -237,6 +262,18 @@ $(BUILD)/synth/$(TOP).v: $(RTL_DEPS) syn/pst_top.sdc tools/synth.tcl
 	@rm -f $(@D)/summary.txt
 	@echo "synthesis log: $(@D)/synth.log"
 	@if $(call synth_run,$(@D),$(RTL_F),$(TOP),syn/pst_top.sdc,$(SYNTH_LIBS),$(UNIT_MODULES),$(SYNTH_DONT_USE),rst_n) \
+	  > $(@D)/synth.log 2>&1; then :; \
+	else tail -n 20 $(@D)/synth.log; cat $(@D)/summary.txt 2>/dev/null || true; exit 1; fi
+
+# Beamformer synthesis at full size, outside CI
+bf-synth: $(BUILD)/bf-synth/$(BF_TOP).v
+	@cat $(BUILD)/bf-synth/summary.txt
+
+$(BUILD)/bf-synth/$(BF_TOP).v: $(RTL_DEPS) syn/pst_bf_top.sdc tools/synth.tcl
+	@mkdir -p $(@D)
+	@rm -f $(@D)/summary.txt
+	@echo "synthesis log: $(@D)/synth.log"
+	@if $(call synth_run,$(@D),$(BF_RTL_F),$(BF_TOP),syn/pst_bf_top.sdc,$(BF_SYNTH_LIBS),$(BF_UNIT_MODULES),$(SYNTH_DONT_USE),rst_n) \
 	  > $(@D)/synth.log 2>&1; then :; \
 	else tail -n 20 $(@D)/synth.log; cat $(@D)/summary.txt 2>/dev/null || true; exit 1; fi
 
@@ -414,9 +451,16 @@ mutants:
 mutants-draw:
 	python3 scripts/mutants.py draw --count $(MUTANT_COUNT)
 
+bf-mutants:
+	python3 scripts/mutants.py --block bf run --units "$(BF_UNITS)" --jobs $(MUTANT_JOBS) --sim $(MUTANT_SIM)
+
+bf-mutants-draw:
+	python3 scripts/mutants.py --block bf draw --count $(MUTANT_COUNT)
+
 clean:
 	rm -rf $(BUILD)
 
 FORCE:
 
-.PHONY: all help lint elab test model-test coverage formal synth $(PHONY_PNR) mutants mutants-draw clean FORCE
+.PHONY: all help lint elab test model-test coverage formal synth bf-synth $(PHONY_PNR) mutants mutants-draw \
+  bf-mutants bf-mutants-draw clean FORCE
