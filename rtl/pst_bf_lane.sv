@@ -143,6 +143,8 @@ module pst_bf_lane #(
 
   // Word requests
   logic                                prefetch_q;
+  logic                                prefetch_set;
+  logic                                prefetch_taken;
   logic                                prefetch_bank_q;
   logic        [           WORD_W-1:0] prefetch_word_q;
   logic        [                  1:0] prefetch_slot_q;
@@ -398,10 +400,15 @@ module pst_bf_lane #(
   end
 
   // Request choice, re-made every cycle so a prefetch overtakes a waiting fetch
+  // The request flop trails the prefetch by a cycle. When the new group's first word change
+  // replaces a prefetch of the group before, the slot may still take the old one, so only a take
+  // of the same bank and word retires the prefetch.
   assign req_take = req_valid_q && chbuf_lane_req_ready;
+  assign prefetch_taken = req_take && req_source_q == SOURCE_PREFETCH
+      && req_bank_q == prefetch_bank_q && req_word_q == prefetch_word_q;
   assign prefetch_want = prefetch_q && bank_active_q[prefetch_bank_q]
       && !(stage_q[STAGES].valid && stage_q[STAGES].last && stage_q[STAGES].bank == prefetch_bank_q)
-      && !(req_take && req_source_q == SOURCE_PREFETCH);
+      && !prefetch_taken;
   assign fetch_after = prep_fetch_q + 2'(req_take && req_source_q == SOURCE_NEXT);
   assign fetch_word_after = WORDS_W'(bank_word_q[bank_next]) + WORDS_W'(fetch_after);
   assign fetch_want = prep_q == PREP_FETCH && seq_lane_next_valid && !token_start
@@ -444,21 +451,22 @@ module pst_bf_lane #(
   end
 
   // Prefetch of the word after the held pair
+  assign prefetch_set = advance && !stage_q[6].last && advance_prefetch_word < window_words;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prefetch_q <= 1'b0;
     end else if (csr_unit_start) begin
       prefetch_q <= 1'b0;
-    end else if (advance && !stage_q[6].last && advance_prefetch_word < window_words) begin
+    end else if (prefetch_set) begin
       prefetch_q <= 1'b1;
-    end else if ((req_take && req_source_q == SOURCE_PREFETCH)
-                 || !bank_active_q[prefetch_bank_q]) begin
+    end else if (prefetch_taken || !bank_active_q[prefetch_bank_q]) begin
       prefetch_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (prefetch_set) begin
       prefetch_bank_q <= stage_q[6].bank;
       prefetch_word_q <= WORD_W'(advance_prefetch_word);
       prefetch_slot_q <= advance_slot;

@@ -33,7 +33,7 @@ bind pst_bf_lane pst_bf_lane_checker #(
     .advance(advance),
     .prefetch_pending(prefetch_q),
     .prefetch_bank(prefetch_bank_q),
-    .prefetch_taken(req_take && req_source_q == SOURCE_PREFETCH),
+    .prefetch_taken(prefetch_taken),
     .weight_valid(stage_q[9].valid),
     .weight_first(stage_q[9].first),
     .weight_segment_first(stage_q[9].segment_first),

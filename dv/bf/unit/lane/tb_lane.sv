@@ -108,6 +108,7 @@ module tb_lane;
   bit                             running;
   int                             block_half;
   longint                         block_window;
+  bit                             boundary_job;
 
   // Coverage of the cases the test must reach
   longint                         walk_checks;
@@ -121,6 +122,7 @@ module tb_lane;
   longint                         masked_groups;
   longint                         step_rises_two;
   longint                         step_falls;
+  longint                         boundary_groups;
 
   task automatic fail(input string message);
     failures++;
@@ -235,6 +237,40 @@ module tb_lane;
     return word;
   endfunction
 
+  // Group boundary case: the lane moves to its second word on the group's second depth, and the
+  // group ends four depths after a word change, so a prefetch of the group before can still wait
+  // for its slot when the new group first asks for a word. Whole-sample steps of the transmit
+  // time shift every delay by one sample, smaller ones move where the delay crosses a sample.
+  task automatic plan_boundary(input int slot);
+    longint lowest;
+    longint second;
+    longint shift;
+    plan_mask[slot]   = 4'b1111;
+    plan_gaps[slot]   = 0;
+    plan_depths[slot] = 256;
+    for (int attempt = 0; attempt < 64; attempt++) begin
+      if (sample_index_min(slot, plan_k0[slot] + 1) > sample_index_min(slot, plan_k0[slot])) break;
+      plan_time[slot] = plan_time[slot] + 7;
+    end
+    lowest = sample_index_min(slot, plan_k0[slot]);
+    second = sample_index_min(slot, plan_k0[slot] + 1);
+    if (second > lowest) begin
+      shift = 15 - (lowest & 15);
+      plan_time[slot] = plan_time[slot] + 64 * shift;
+      for (longint index = 64; index < 252; index++) begin
+        if ((sample_index_min(
+                slot, plan_k0[slot] + index
+            ) >>> 4) != (sample_index_min(
+                slot, plan_k0[slot] + index - 1
+            ) >>> 4)) begin
+          plan_depths[slot] = int'(index) + 4;
+          boundary_groups++;
+          break;
+        end
+      end
+    end
+  endtask
+
   // Plan of one group
   task automatic plan_group(input int slot, input bit first_of_job);
     longint element_x;
@@ -244,7 +280,7 @@ module tb_lane;
     bit stress;
     bit valid_plan;
     int directed;
-    directed = groups_started % 11;
+    directed = boundary_job ? -1 : groups_started % 11;
     stress = chance(35);
     plan_z0[slot] = chance(12) ? 1024 : random_range(1024, 131071);
     plan_k0[slot] = 256 * random_range(0, 7);
@@ -317,9 +353,10 @@ module tb_lane;
       default: plan_mask[slot] = 4'b1111;
     endcase
     if (plan_mask[slot] != 4'b1111) masked_groups++;
+    if (boundary_job) plan_boundary(slot);
 
     // A new block loads the other half, otherwise the group shares the last one
-    plan_new_block[slot] = first_of_job || stress || chance(40);
+    plan_new_block[slot] = first_of_job || stress || boundary_job || chance(40);
     if (plan_new_block[slot]) begin
       longint lowest;
       bit found;
@@ -334,7 +371,8 @@ module tb_lane;
         end
       end
       block_half = 1 - block_half;
-      if (chance(20)) block_window = ((lowest >>> 4) + random_range(1, 3)) * 16;
+      if (boundary_job) block_window = (lowest >>> 4) * 16;
+      else if (chance(20)) block_window = ((lowest >>> 4) + random_range(1, 3)) * 16;
       else block_window = ((lowest >>> 4) - random_range(0, 1)) * 16;
     end
     plan_half[slot]   = block_half[0];
@@ -462,6 +500,8 @@ module tb_lane;
       default: job.window = 10'd512;
     endcase
     if (job_index % 4 == 1) job.window = 10'd48;
+    boundary_job = job_index % 4 == 3;
+    if (boundary_job) job.window = 10'd512;
     window_words = longint'(job.window) / 16;
     for (int index = 0; index < WEIGHTS; index++) begin
       weights[index] = chance(15) ? '0 : WEIGHT_W'($urandom);
@@ -600,7 +640,7 @@ module tb_lane;
             if (walk_checks == 0 || overflow_bits == 0 || nonzero_products == 0
                 || clamped_low == 0 || clamped_high == 0 || min_z0_groups == 0
                 || gap_groups == 0 || masked_groups == 0 || step_rises_two == 0
-                || step_falls == 0) begin
+                || step_falls == 0 || boundary_groups == 0) begin
               fail("a required case was not reached");
             end
             $display("tb_lane: %0d walk checks, %0d product checks, %0d nonzero, %0d overflow",
@@ -608,8 +648,9 @@ module tb_lane;
             $display("tb_lane: %0d clamped low, %0d clamped high, %0d z0 = 16, %0d gapped",
                      clamped_low, clamped_high, min_z0_groups, gap_groups);
             $display("tb_lane: step changes of +2 %0d, of -1 %0d", step_rises_two, step_falls);
+            $display("tb_lane: %0d groups ending just after a word change", boundary_groups);
             if (failures != 0) $fatal(1, "tb_lane: %0d failures", failures);
-            $display("PASS");
+            $display("PASS lane");
             $finish;
           end
           new_job();
@@ -665,9 +706,9 @@ module tb_lane;
             next_planned = 1;
             seeds_sent = 0;
             descriptor_on = 0;
-            seeds_due = cycle + random_range(2, 60);
-            descriptor_due = cycle +
-                (plan_new_block[1-current] ? random_range(24, 60) : random_range(1, 60));
+            seeds_due = cycle + (boundary_job ? random_range(2, 6) : random_range(2, 60));
+            descriptor_due = cycle + (boundary_job ? random_range(24, 30) : plan_new_block[
+                                      1-current] ? random_range(24, 60) : random_range(1, 60));
             wait_start = cycle;
           end
         end else if (!next_planned) begin
