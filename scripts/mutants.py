@@ -29,6 +29,15 @@ BLOCKS = {
         "unit_tests": "dv/bf/unit", "cases": "dv/tests/cases/bf", "test_prefix": "bf/",
         "units": ["csr", "seq", "rdma", "chbuf", "seed", "lane", "sum", "wdma"],
         "shared": {"pst_bf_pkg", "pst_bf_top", "pst_ram_sp", "pst_reset_sync", "pst_fifo"},
+        # A unit without a testbench of its own runs the small cases that reach its lines
+        "unit_cases": {
+            "csr": "refused_pushes completions_unread tables_rewritten reset_traffic error_abort",
+            "seq": "small_one_angle small_partial_group small_short_band error_abort tables_rewritten",
+            "rdma": "geom_record_ends error_read_mid_band error_read_first_window small_one_angle",
+            "chbuf": "small_one_angle small_short_band geom_steer_plus20",
+            "seed": "small_one_angle small_partial_group geom_limits",
+            "wdma": "small_partial_group small_one_line error_write error_abort",
+        },
     },
 }
 BLOCK = BLOCKS["tracker"]
@@ -320,13 +329,16 @@ def write_table(rows):
         writer.writerows(rows)
 
 
-def default_test(path):
-    """The unit tests whose file list holds the file, or else every top-level case."""
+def default_test(path, unit):
+    """The unit tests whose file list holds the file, or else the unit's cases or every case."""
     tests = []
     for file_list in sorted((ROOT / BLOCK["unit_tests"]).glob("*/tb.f")):
         listed = [line.strip().removeprefix("./") for line in file_list.read_text().splitlines()]
         if path in listed:
             tests.append(f"{BLOCK['test_prefix']}unit/{file_list.parent.name}")
+    cases = BLOCK.get("unit_cases", {}).get(unit)
+    if not tests and cases:
+        tests = [f"{BLOCK['test_prefix']}case/{case}" for case in cases.split()]
     return " ".join(tests) or f"{BLOCK['test_prefix']}case/*"
 
 
@@ -349,7 +361,7 @@ def draw(args):
         rows.append({
             "id": f"{prefix}{next_id:02d}", "unit": owners[path], "file": path, "line": number,
             "operator": operator, "old": old.strip(), "new": options[operator].strip(),
-            "test": default_test(path), "waiver": "",
+            "test": default_test(path, owners[path]), "waiver": "",
         })
         next_id += 1
     write_table(rows)
