@@ -116,6 +116,14 @@ module pst_bf_lane_checker #(
         pst_bf_pkg::CHBUF_READ_LATENCY
     );
 
+  // Weight jobs of a segment follow that segment's first depth and nothing else
+  assert property (@(posedge clk) disable iff (!rst_n) (segment_pending & ~$past(
+      segment_pending
+  )) != '0 |-> $past(
+      weight_valid && weight_segment_first
+  ))
+  else $error("pst_bf_lane: segment weight job with no segment start");
+
   // Segment weights are ready when their segment starts
   assert property (@(posedge clk) disable iff (!rst_n) weight_valid && weight_segment_first
       && !weight_first |-> segment_pending == '0 && multiplier_segment == '0)
