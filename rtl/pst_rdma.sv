@@ -1,10 +1,12 @@
 // AXI4 read manager for the band's line fills
 //
 // Each stream queues its line requests and splits the head line into 256-byte bursts, and a
-// round-robin arbiter feeds both into one AR register with at most 8 bursts in flight. Read beats
-// are registered, matched by RID against the bursts of their stream, and passed through a small
-// buffer to the band. After an error response or an abort, no new address is issued and every
-// remaining beat is counted and dropped until the outstanding bursts have all returned.
+// round-robin arbiter feeds both into an AR output slice of two entries with at most 8 bursts in
+// flight. The arbiter only looks at whether the slice's spare entry is free, so ARREADY moves the
+// slice and nothing else. Read beats are registered, matched by RID against the bursts of their
+// stream, and passed through a small buffer to the band. After an error response or an abort, no
+// new address is issued, a burst still waiting in the spare entry is dropped, and every remaining
+// beat is counted and dropped until the outstanding bursts have all returned.
 module pst_rdma #(
     parameter int unsigned AXI_ID_W = pst_pkg::AXI_ID_W
 ) (
@@ -67,6 +69,12 @@ module pst_rdma #(
   } burst_info_t;
 
   typedef struct packed {
+    logic                  stream;
+    logic [AXI_ADDR_W-1:0] addr;
+    burst_info_t           info;
+  } ar_burst_t;
+
+  typedef struct packed {
     pst_stream_e           stream;
     logic                  last;
     logic [AXI_DATA_W-1:0] data;
@@ -95,11 +103,20 @@ module pst_rdma #(
   logic                            ar_load;
   logic                            grant_stream;
   logic                            round_robin_q;
+  ar_burst_t                       ar_grant_burst;
+  logic                            ar_spare_valid_q;
+  ar_burst_t                       ar_spare_q;
+  logic                            ar_drop;
+  logic                            ar_offer_valid;
+  ar_burst_t                       ar_offer;
+  logic                            ar_out_free;
+  logic                            ar_out_load;
   logic                            arvalid_q;
   logic        [   AXI_ADDR_W-1:0] araddr_q;
   logic        [              3:0] arlen_q;
   logic                            arid_q;
   logic        [     ISSUED_W-1:0] issued_q;
+  logic        [     ISSUED_W-1:0] issued_next;
   logic                            burst_done;
 
   // Burst bookkeeping per stream
@@ -212,7 +229,7 @@ module pst_rdma #(
         .fifo_count(info_count_unused[stream])
     );
 
-    assign info_push[stream] = ar_load && (grant_stream == stream[0]);
+    assign info_push[stream] = ar_out_load && (ar_offer.stream == stream[0]);
     assign info_pop[stream]  = r_valid_s1 && r_burst_last_s1 && (r_stream_s1 == stream[0]);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -236,43 +253,71 @@ module pst_rdma #(
     end
   end
 
-  assign ar_load = (line_valid != '0) && (!arvalid_q || axi_arready) && !stop_now
+  assign ar_load = (line_valid != '0) && !ar_spare_valid_q && !stop_now
       && (issued_q < ISSUED_W'(AXI_READ_OUTSTANDING));
   assign line_grant[0] = ar_load && (grant_stream == 1'b0);
   assign line_grant[1] = ar_load && (grant_stream == 1'b1);
-  assign info_push_data = '{len: line_len[grant_stream], line_last: line_last[grant_stream]};
+  assign ar_grant_burst = '{
+          stream: grant_stream,
+          addr: line_addr[grant_stream],
+          info: '{len: line_len[grant_stream], line_last: line_last[grant_stream]}
+      };
 
-  // Address register
+  // Address slice
+  // A granted burst goes straight to the output register when that is free, and to the spare entry
+  // when AR is stalled. The spare entry is dropped on an error or abort, so no address reaches the
+  // port for the first time after that.
+  assign ar_drop        = ar_spare_valid_q && stop_now;
+  assign ar_offer_valid = (ar_spare_valid_q && !stop_now) || ar_load;
+  assign ar_offer       = ar_spare_valid_q ? ar_spare_q : ar_grant_burst;
+  assign ar_out_free    = !arvalid_q || axi_arready;
+  assign ar_out_load    = ar_offer_valid && ar_out_free;
+  assign info_push_data = ar_offer.info;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arvalid_q     <= 1'b0;
-      round_robin_q <= 1'b0;
+      round_robin_q    <= 1'b0;
+      ar_spare_valid_q <= 1'b0;
+      arvalid_q        <= 1'b0;
     end else begin
       if (ar_load) begin
-        arvalid_q     <= 1'b1;
         round_robin_q <= !grant_stream;
-      end else if (axi_arready) begin
-        arvalid_q <= 1'b0;
       end
+      ar_spare_valid_q <= ar_offer_valid && !ar_out_free;
+      arvalid_q        <= ar_offer_valid || !ar_out_free;
     end
   end
 
   always_ff @(posedge clk) begin
     if (ar_load) begin
-      araddr_q <= line_addr[grant_stream];
-      arlen_q  <= line_len[grant_stream];
-      arid_q   <= grant_stream;
+      ar_spare_q <= ar_grant_burst;
+    end
+    if (ar_out_load) begin
+      araddr_q <= ar_offer.addr;
+      arlen_q  <= ar_offer.info.len;
+      arid_q   <= ar_offer.stream;
     end
   end
 
-  // Bursts in flight, from address load to last beat
+  // Bursts from the grant to their last beat, the spare entry included
+  always_comb begin
+    issued_next = issued_q;
+    if (ar_load) begin
+      issued_next = issued_next + 1'b1;
+    end
+    if (burst_done) begin
+      issued_next = issued_next - 1'b1;
+    end
+    if (ar_drop) begin
+      issued_next = issued_next - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issued_q <= '0;
-    end else if (ar_load && !burst_done) begin
-      issued_q <= issued_q + 1'b1;
-    end else if (burst_done && !ar_load) begin
-      issued_q <= issued_q - 1'b1;
+    end else begin
+      issued_q <= issued_next;
     end
   end
 

@@ -428,6 +428,12 @@ module formal_rdma
     logic [AXI_DATA_W-1:0] data;
   } fill_beat_t;
 
+  typedef struct packed {
+    logic                  stream;
+    logic [AXI_ADDR_W-1:0] addr;
+    burst_info_t           info;
+  } ar_burst_t;
+
   logic        [        2:0] line_count      [         2];
   logic        [        1:0] line_read       [         2];
   logic        [        1:0] line_write      [         2];
@@ -454,8 +460,12 @@ module formal_rdma
   fill_beat_t                beat_entry      [BEAT_DEPTH];
   fill_beat_t                fill_beat;
 
-  // Bursts loaded per stream, lines taken from the queue, beats past the read register
+  // Bursts at the port and granted per stream, lines taken from the queue, beats past the read
+  // register
   logic        [        4:0] loaded          [         2];
+  logic        [        4:0] granted         [         2];
+  logic                      spare_valid;
+  ar_burst_t                 spare;
   logic        [        3:0] popped          [         2];
   logic        [  TAG_W-1:0] counted         [         2];
   logic        [        4:0] finished        [         2];
@@ -490,11 +500,12 @@ module formal_rdma
     assign beat_index[stream] = u_rdma.beat_count_q[stream];
 
     assign loaded[stream] = ar_count_q[stream] + 5'(ar_new && ar_stream == stream);
+    assign granted[stream] = loaded[stream] + 5'(spare_valid && spare.stream == stream[0]);
     assign popped[stream] = req_count_q[stream] - 4'(line_count[stream]);
     assign counted[stream] = r_count_q[stream]
         - TAG_W'(u_rdma.r_valid_s1 && u_rdma.r_stream_s1 == pst_stream_e'(stream));
     assign finished[stream] = 5'(counted[stream] >> BURST_SHIFT);
-    assign line_loaded[stream] = loaded[stream] & 5'(LINE_BURSTS - 1);
+    assign line_loaded[stream] = granted[stream] & 5'(LINE_BURSTS - 1);
     assign split_line[stream] = LINES_W'(req_line_q[stream][3'(popped[stream]-1'b1)]);
     assign line_block[stream] = stream_base(
         job_q, stream
@@ -516,6 +527,9 @@ module formal_rdma
     assign offset_halves_s2[stream] = {high[0] + high[1] + 16'(low[16]), low[15:0]};
   end
 
+  assign spare_valid = u_rdma.ar_spare_valid_q;
+  assign spare = ar_burst_t'(u_rdma.ar_spare_q);
+
   assign beat_count = u_rdma.u_beat_queue.count_q;
   assign beat_read  = u_rdma.u_beat_queue.read_ptr_q;
   for (genvar slot = 0; slot < BEAT_DEPTH; slot++) begin : g_beat
@@ -525,6 +539,15 @@ module formal_rdma
 
   function automatic logic [2:0] requested_line(input int stream, input logic [3:0] number);
     return req_line_q[stream][number[2:0]];
+  endfunction
+
+  // Block of a stream's burst, counted from the first of the job
+  function automatic logic [31:0] burst_block_of(input int stream, input logic [4:0] number);
+    return stream_base(
+        job_q, stream
+    ) + line_offset(
+        LINES_W'(req_line_q[stream][3'(number>>LINE_BURST_SHIFT)]), 32'(job_q.pitch[PITCH_W-1:8])
+    ) + 32'(number & 5'(LINE_BURSTS - 1));
   endfunction
 
   function automatic logic tag_matches(input fill_beat_t beat, input logic [TAG_W-1:0] tag);
@@ -571,6 +594,7 @@ module formal_rdma
       if (!started_q) begin
         assert (!busy_q && settle_q == '0 && !stopped_q);
         assert (!u_rdma.arvalid_q && u_rdma.issued_q == '0 && !u_rdma.r_valid_s1);
+        assert (!spare_valid);
         assert (!u_rdma.fill_valid_q && beat_count == '0);
         for (int stream = 0; stream < 2; stream++) begin
           assert (line_count[stream] == '0 && !calc_s1[stream] && !calc_s2[stream]);
@@ -608,12 +632,22 @@ module formal_rdma
           assert (line_count[0] < 3'(LINE_DEPTH) && line_count[1] < 3'(LINE_DEPTH));
         end
 
-        // Read side, from the address register to the read register
-        assert (6'(loaded[0] - finished[0]) + 6'(loaded[1] - finished[1])
+        // Read side, from the address slice to the read register
+        assert (6'(granted[0] - finished[0]) + 6'(granted[1] - finished[1])
                 <= 6'(AXI_READ_OUTSTANDING));
-        assert (u_rdma.issued_q == 4'((loaded[0] - finished[0]) + (loaded[1] - finished[1])));
+        assert (u_rdma.issued_q == 4'((granted[0] - finished[0]) + (granted[1] - finished[1])));
+        assert (32'(u_rdma.issued_q) == 32'(info_count[0]) + 32'(info_count[1]) + 32'(spare_valid));
+        assert (u_rdma.issued_q <= 4'(AXI_READ_OUTSTANDING));
+        if (spare_valid) begin
+          assert (u_rdma.arvalid_q && !stopped_q);
+          assert (spare.addr == {burst_block_of(int'(spare.stream), loaded[spare.stream]), 8'd0});
+          assert (spare.info.len == 4'(BURST_BEATS - 1));
+          assert (spare.info.line_last == ((loaded[spare.stream] & 5'(LINE_BURSTS - 1))
+                                           == 5'(LINE_BURSTS - 1)));
+        end
         for (int stream = 0; stream < 2; stream++) begin
-          assert (loaded[stream] <= 5'(MAX_REQUESTS * LINE_BURSTS));
+          assert (loaded[stream] <= granted[stream]);
+          assert (granted[stream] <= 5'(MAX_REQUESTS * LINE_BURSTS));
           assert (finished[stream] <= loaded[stream] && ar_done_q[stream] <= loaded[stream]);
           assert (ar_done_q[stream]
                   == loaded[stream] - 5'(u_rdma.arvalid_q && u_rdma.arid_q == stream[0]));
@@ -669,9 +703,9 @@ module formal_rdma
             assert (32'(calc_s1[stream]) + 32'(calc_s2[stream]) + 32'(bursting[stream]) <= 1);
             if (calc_s1[stream] || calc_s2[stream] || bursting[stream]) begin
               assert (popped[stream] != '0);
-              assert ((loaded[stream] >> LINE_BURST_SHIFT) == 5'(popped[stream] - 1'b1));
+              assert ((granted[stream] >> LINE_BURST_SHIFT) == 5'(popped[stream] - 1'b1));
             end else begin
-              assert (loaded[stream] == 5'(popped[stream]) << LINE_BURST_SHIFT);
+              assert (granted[stream] == 5'(popped[stream]) << LINE_BURST_SHIFT);
             end
             // Base plus line offset, as carry-save rows and then as two halves and a carry
             if (calc_s1[stream]) begin
