@@ -73,8 +73,10 @@ module pst_fifo #(
   end
 
   // Storage
+  // A push in the cycle of a clear still writes its slot, which the clear leaves unread. This keeps
+  // the clear off the write enables.
   always_ff @(posedge clk) begin
-    if (push_fire && !fifo_clear) begin
+    if (push_fire) begin
       mem_q[write_ptr_q] <= push_data;
     end
   end

@@ -65,8 +65,9 @@ module pst_rdma_line
       .fifo_count(line_queue_count)
   );
 
-  // One line in the address pipe or bursting at a time
-  assign head_pop = head_valid && !calc_valid_s1 && !calc_valid_s2 && !burst_valid_q && !line_clear;
+  // One line in the address pipe or bursting at a time. A pop in the cycle of a clear is lost with
+  // the queue, so the clear only stops the line from entering the address pipe.
+  assign head_pop = head_valid && !calc_valid_s1 && !calc_valid_s2 && !burst_valid_q;
 
   // Line address in 256-byte blocks, base plus line x pitch, as two carry-save rows that the next
   // step adds
@@ -75,7 +76,7 @@ module pst_rdma_line
       calc_valid_s1 <= 1'b0;
       calc_valid_s2 <= 1'b0;
     end else begin
-      calc_valid_s1 <= head_pop;
+      calc_valid_s1 <= head_pop && !line_clear;
       calc_valid_s2 <= calc_valid_s1 && !line_clear;
     end
   end
@@ -91,10 +92,10 @@ module pst_rdma_line
       .product_rows        (offset_row)
   );
 
+  // The address pipe loads in every cycle, and its valid flags mark the line, so the pop and the
+  // first valid need not fan out to the row and half registers as enables
   always_ff @(posedge clk) begin
-    if (head_pop) begin
-      offset_row_s1 <= offset_row;
-    end
+    offset_row_s1 <= offset_row;
   end
 
   // The rows are added in halves with a registered carry, the lower half here and the upper one as
@@ -102,10 +103,8 @@ module pst_rdma_line
   assign offset_low = 17'(offset_row_s1[0][15:0]) + 17'(offset_row_s1[1][15:0]);
 
   always_ff @(posedge clk) begin
-    if (calc_valid_s1) begin
-      offset_low_s2  <= offset_low;
-      offset_high_s2 <= {offset_row_s1[1][BLOCK_ADDR_W-1:16], offset_row_s1[0][BLOCK_ADDR_W-1:16]};
-    end
+    offset_low_s2  <= offset_low;
+    offset_high_s2 <= {offset_row_s1[1][BLOCK_ADDR_W-1:16], offset_row_s1[0][BLOCK_ADDR_W-1:16]};
   end
 
   assign offset_high = offset_high_s2[0] + offset_high_s2[1]
