@@ -20,9 +20,11 @@ module pst_csr_queue #(
   logic [LEVEL_W-1:0] level_q;
 
   // Storage
+  // The free tail slot takes the push data in every cycle, so a push only moves the tail pointer.
+  // This keeps the APB decode of a push off the write enables of the whole queue.
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
     always_ff @(posedge clk) begin
-      if (queue_push && tail_q == INDEX_W'(entry)) begin
+      if (tail_q == INDEX_W'(entry) && level_q != LEVEL_W'(DEPTH)) begin
         entry_q[entry] <= queue_push_data;
       end
     end
