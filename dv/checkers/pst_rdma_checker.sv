@@ -52,6 +52,8 @@ module pst_rdma_checker #(
   logic ar_new;
   logic ar_pending_q;
   logic stopped_q;
+  logic error_seen_q;
+  logic ar_closed_q;
   int unsigned outstanding_q;
   int unsigned burst_len_q[2][QUEUE_SLOTS];
   int unsigned burst_head_q[2];
@@ -76,6 +78,8 @@ module pst_rdma_checker #(
     if (!rst_n) begin
       ar_pending_q  <= 1'b0;
       stopped_q     <= 1'b0;
+      error_seen_q  <= 1'b0;
+      ar_closed_q   <= 1'b0;
       outstanding_q <= 0;
       for (int id = 0; id < 2; id++) begin
         burst_head_q[id]  <= 0;
@@ -89,6 +93,14 @@ module pst_rdma_checker #(
         stopped_q <= 1'b0;
       end else if (rdma_csr_error || csr_unit_abort) begin
         stopped_q <= 1'b1;
+      end
+      // A new address may still come up to two cycles after an error response, which is one
+      // cycle after the error pulse and in the cycle abort rises
+      error_seen_q <= rdma_csr_error && !csr_unit_start;
+      if (csr_unit_start) begin
+        ar_closed_q <= 1'b0;
+      end else if (error_seen_q || csr_unit_abort) begin
+        ar_closed_q <= 1'b1;
       end
       outstanding_q <= outstanding_q + 32'(ar_fire) - 32'(r_fire && r_last_expected);
       for (int id = 0; id < 2; id++) begin
@@ -202,8 +214,8 @@ module pst_rdma_checker #(
   else $error("pst_rdma: fill last flag wrong at beat %0d", fill_index_q[rdma_band_fill_stream]);
 
   // After an error or abort
-  assert property (@(posedge clk) disable iff (!rst_n) (stopped_q || rdma_csr_error) |-> !ar_new)
-  else $error("pst_rdma: new read address after an error");
+  assert property (@(posedge clk) disable iff (!rst_n) ar_closed_q |-> !ar_new)
+  else $error("pst_rdma: read address first offered more than two cycles after an error response");
 
   // The error pulse comes a cycle after its beat, so a good beat taken earlier may still be offered
   assert property (@(posedge clk) disable iff (!rst_n) stopped_q |-> !rdma_band_fill_valid)
