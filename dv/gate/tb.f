@@ -1,6 +1,7 @@
++incdir+dv/tb
 rtl/pst_pkg.sv
 dv/checkers/pst_top_checker.sv
-dv/gate/pst_top_gate_bind.sv
+dv/checkers/pst_top_bind.sv
 dv/gate/fakeram_256x128.sv
 dv/gate/fakeram_64x22.sv
 dv/tb/pst_tb_pkg.sv

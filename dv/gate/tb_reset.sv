@@ -8,7 +8,6 @@ module tb_reset #(
     parameter int unsigned REF_RAMS       = pst_pkg::REF_RAMS
 );
 
-  localparam int unsigned AXI_ID_W = 4;
   localparam int UNRESET_CYCLES = 4;
   localparam int RESET_CYCLES = 5;
   localparam int WATCH_CYCLES = 200;
@@ -16,112 +15,7 @@ module tb_reset #(
   logic clk = 0;
   logic rst_n = 1;
 
-  // Idle bus partners
-  logic apb_psel = 0;
-  logic apb_penable = 0;
-  logic apb_pwrite = 0;
-  logic [7:0] apb_paddr = '0;
-  logic [31:0] apb_pwdata = '0;
-  logic [3:0] apb_pstrb = '0;
-  logic [2:0] apb_pprot = '0;
-  logic axi_arready = 0;
-  logic axi_rvalid = 0;
-  logic [AXI_ID_W-1:0] axi_rid = '0;
-  logic [127:0] axi_rdata = '0;
-  logic [1:0] axi_rresp = '0;
-  logic axi_rlast = 0;
-  logic axi_awready = 0;
-  logic axi_wready = 0;
-  logic axi_bvalid = 0;
-  logic [AXI_ID_W-1:0] axi_bid = '0;
-  logic [1:0] axi_bresp = '0;
-
-  logic irq;
-  logic [31:0] apb_prdata;
-  logic apb_pready;
-  logic apb_pslverr;
-  logic axi_arvalid;
-  logic [AXI_ID_W-1:0] axi_arid;
-  logic [39:0] axi_araddr;
-  logic [7:0] axi_arlen;
-  logic [2:0] axi_arsize;
-  logic [1:0] axi_arburst;
-  logic [3:0] axi_arcache;
-  logic [2:0] axi_arprot;
-  logic axi_rready;
-  logic axi_awvalid;
-  logic [AXI_ID_W-1:0] axi_awid;
-  logic [39:0] axi_awaddr;
-  logic [7:0] axi_awlen;
-  logic [2:0] axi_awsize;
-  logic [1:0] axi_awburst;
-  logic [3:0] axi_awcache;
-  logic [2:0] axi_awprot;
-  logic axi_wvalid;
-  logic [127:0] axi_wdata;
-  logic [15:0] axi_wstrb;
-  logic axi_wlast;
-  logic axi_bready;
-
-`ifdef PST_GATE_RTL
-  pst_top #(
-      .ARRAY_ROWS    (ARRAY_ROWS),
-      .ARRAY_COLS    (ARRAY_COLS),
-      .KERNEL_SAMPLES(KERNEL_SAMPLES),
-      .KERNEL_LINES  (KERNEL_LINES),
-      .SEARCH_RAMS   (SEARCH_RAMS),
-      .REF_RAMS      (REF_RAMS)
-  ) u_dut (
-`else
-  pst_top u_dut (
-`endif
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .irq        (irq),
-      .apb_psel   (apb_psel),
-      .apb_penable(apb_penable),
-      .apb_pwrite (apb_pwrite),
-      .apb_paddr  (apb_paddr),
-      .apb_pwdata (apb_pwdata),
-      .apb_pstrb  (apb_pstrb),
-      .apb_pprot  (apb_pprot),
-      .apb_prdata (apb_prdata),
-      .apb_pready (apb_pready),
-      .apb_pslverr(apb_pslverr),
-      .axi_arvalid(axi_arvalid),
-      .axi_arready(axi_arready),
-      .axi_arid   (axi_arid),
-      .axi_araddr (axi_araddr),
-      .axi_arlen  (axi_arlen),
-      .axi_arsize (axi_arsize),
-      .axi_arburst(axi_arburst),
-      .axi_arcache(axi_arcache),
-      .axi_arprot (axi_arprot),
-      .axi_rvalid (axi_rvalid),
-      .axi_rready (axi_rready),
-      .axi_rid    (axi_rid),
-      .axi_rdata  (axi_rdata),
-      .axi_rresp  (axi_rresp),
-      .axi_rlast  (axi_rlast),
-      .axi_awvalid(axi_awvalid),
-      .axi_awready(axi_awready),
-      .axi_awid   (axi_awid),
-      .axi_awaddr (axi_awaddr),
-      .axi_awlen  (axi_awlen),
-      .axi_awsize (axi_awsize),
-      .axi_awburst(axi_awburst),
-      .axi_awcache(axi_awcache),
-      .axi_awprot (axi_awprot),
-      .axi_wvalid (axi_wvalid),
-      .axi_wready (axi_wready),
-      .axi_wdata  (axi_wdata),
-      .axi_wstrb  (axi_wstrb),
-      .axi_wlast  (axi_wlast),
-      .axi_bvalid (axi_bvalid),
-      .axi_bready (axi_bready),
-      .axi_bid    (axi_bid),
-      .axi_bresp  (axi_bresp)
-  );
+  `include "pst_tb_harness.svh"
 
   // Control outputs, and with +watch_data also outputs that reset need not set, to show that the
   // check does report an unknown

@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/checkers/pst_fifo_checker.sv
 dv/checkers/pst_fifo_bind.sv
 dv/checkers/pst_csr_checker.sv
@@ -19,6 +20,7 @@ dv/checkers/pst_wdma_bind.sv
 dv/checkers/pst_top_checker.sv
 dv/checkers/pst_latency_checker.sv
 dv/checkers/pst_top_bind.sv
+dv/checkers/pst_latency_bind.sv
 dv/tb/pst_tb_pkg.sv
 dv/tb/pst_tb_apb_driver.sv
 dv/tb/pst_tb_axi_memory.sv
