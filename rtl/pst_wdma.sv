@@ -185,7 +185,11 @@ module pst_wdma #(
   assign b_fire    = axi_bvalid && bready_q;
   assign b_okay    = (axi_bresp == RESP_OKAY);
   assign error_now = b_fire && !b_okay;
-  assign stop_now  = discard_q || error_now || csr_unit_abort;
+
+  // An error response stops the merge, the buffer and the address channel from the next cycle on,
+  // so the response handshake only drives the response counters and a few flops. An address loaded
+  // in the error cycle is offered one cycle after the response, which the abort rules allow.
+  assign stop_now = discard_q || csr_unit_abort;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

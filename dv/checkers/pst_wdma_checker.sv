@@ -54,6 +54,8 @@ module pst_wdma_checker #(
   logic aw_new;
   logic aw_pending_q;
   logic stopped_q;
+  logic error_seen_q;
+  logic aw_closed_q;
   int unsigned aw_presented_q;
   int unsigned w_started_q;
   int unsigned w_beat_q;
@@ -81,6 +83,8 @@ module pst_wdma_checker #(
     if (!rst_n) begin
       aw_pending_q     <= 1'b0;
       stopped_q        <= 1'b0;
+      error_seen_q     <= 1'b0;
+      aw_closed_q      <= 1'b0;
       aw_presented_q   <= 0;
       w_started_q      <= 0;
       w_beat_q         <= 0;
@@ -93,6 +97,14 @@ module pst_wdma_checker #(
         stopped_q <= 1'b0;
       end else if (wdma_csr_error || csr_unit_abort) begin
         stopped_q <= 1'b1;
+      end
+      // A new address may still come up to two cycles after an error response, which is one
+      // cycle after the error pulse and in the cycle abort rises
+      error_seen_q <= wdma_csr_error && !csr_unit_start;
+      if (csr_unit_start) begin
+        aw_closed_q <= 1'b0;
+      end else if (error_seen_q || csr_unit_abort) begin
+        aw_closed_q <= 1'b1;
       end
       if (aw_new) begin
         len_q[aw_presented_q%QUEUE_SLOTS] <= 32'(axi_awlen);
@@ -193,8 +205,8 @@ module pst_wdma_checker #(
   else $error("pst_wdma: done after %0d records and %0d responses", wdma_csr_records, responses_q);
 
   // After an error or abort
-  assert property (@(posedge clk) disable iff (!rst_n) (stopped_q || wdma_csr_error) |-> !aw_new)
-  else $error("pst_wdma: new write burst after an error");
+  assert property (@(posedge clk) disable iff (!rst_n) aw_closed_q |-> !aw_new)
+  else $error("pst_wdma: write address first offered more than two cycles after an error response");
 
   assert property (@(posedge clk) disable iff (!rst_n) stopped_q |-> !wdma_csr_done)
   else $error("pst_wdma: done after an error");

@@ -118,6 +118,7 @@ module formal_wdma
   logic     [        1:0] settle_q;
   logic                   done_seen_q;
   logic                   stopped_q;
+  logic                   settled_q;
   logic                   abort_q;
   logic                   error_q;
   logic                   post;
@@ -145,6 +146,7 @@ module formal_wdma
       settle_q    <= '0;
       done_seen_q <= 1'b0;
       stopped_q   <= 1'b0;
+      settled_q   <= 1'b0;
       abort_q     <= 1'b0;
       error_q     <= 1'b0;
       aborted_q   <= 1'b0;
@@ -160,6 +162,7 @@ module formal_wdma
         settle_q    <= 2'd2;
         done_seen_q <= 1'b0;
         stopped_q   <= 1'b0;
+        settled_q   <= 1'b0;
         job_q       <= any_job;
         owner_q     <= any_owner;
         points_q    <= job_points(any_job);
@@ -176,6 +179,10 @@ module formal_wdma
         end
         if (csr_unit_abort || (axi_bvalid && axi_bready && axi_bresp != RESP_OKAY)) begin
           stopped_q <= 1'b1;
+        end
+        // An error response stops the design from the next cycle on, and an abort at once
+        if (csr_unit_abort || stopped_q) begin
+          settled_q <= 1'b1;
         end
       end
     end
@@ -389,7 +396,7 @@ module formal_wdma
                 && axi_awcache == 4'b0011 && axi_awprot == 3'b000);
       end
       if (aw_new) begin
-        assert (busy_q && !stopped_q);
+        assert (busy_q && !settled_q);
         assert (aw_count_q < bursts_q);
         assert (axi_awaddr == burst_addr);
         assert (axi_awlen == 8'(burst_len(points_q, aw_count_q)));
@@ -573,6 +580,7 @@ module formal_wdma
     if (!init_q) begin
       assert (u_wdma.idle_q == (u_wdma.outstanding_q == '0));
       assert (u_wdma.discard_q == stopped_q);
+      assert (!settled_q || stopped_q);
       assert (!watch_seen_q || sent_q[watch_q]);
       if (u_wdma.error_q) begin
         assert (stopped_q);
@@ -686,11 +694,11 @@ module formal_wdma
           end
         end
 
-        if (stopped_q) begin
+        if (settled_q) begin
           assert (queue_count[0] == '0 && queue_count[1] == '0);
           assert (!u_wdma.pack_valid_s1 && u_wdma.blocks_waiting_q == '0);
           assert (!u_wdma.done_q);
-        end else begin
+        end else if (!stopped_q) begin
           if (b_count_q == bursts_q) begin
             assert (done_seen_q || u_wdma.done_q);
           end
