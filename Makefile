@@ -66,13 +66,23 @@ RUN_TEST := scripts/run-test
 VL_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
   --build-jobs $(VL_JOBS)
 VL_COVERAGE_FLAGS := $(VL_FLAGS) --coverage-line --coverage-user
+
+# The full-size throughput case runs far longer than any other test. Its targets are measured in
+# Verilator, so it runs there alone, starts first, and has a model built for run time: Verilator's
+# slower optimizations, the C++ at -O2, more compile jobs, and X assignments to a fixed value,
+# which leave every assertion in place.
+SPEED_CASES ?= throughput_full
+VL_SPEED_JOBS ?= 4
+VL_SPEED_FLAGS := --binary --timing --assert -Wno-fatal -O3 --x-assign fast --x-initial unique \
+  --build-jobs $(VL_SPEED_JOBS) -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2
 VL_RUN := +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 all: lint test elab
 
 help:
 	@echo "lint      Verilator and slang on the full and reduced builds"
-	@echo "test      unit tests and top-level cases in Verilator and the simulator (SIMS=...)"
+	@echo "test      unit tests and top-level cases in Verilator and the simulator (SIMS=...),"
+	@echo "          the throughput case in Verilator only"
 	@echo "elab      synthesis lint: latches, loops, undriven and multiply driven nets"
 	@echo "synth     full-size synthesis at the ASAP7 slow corner with the RAM macros"
 	@echo "formal    every formal/*/*.sby"
@@ -107,7 +117,11 @@ elab-%:
 
 # Tests
 
-test: $(call test_results,$(SIMS)) | model-test
+SPEED_RESULTS := $(if $(filter verilator,$(SIMS)),$(SPEED_CASES:%=$(BUILD)/tests/verilator/case/%.result))
+TEST_RESULTS := $(SPEED_RESULTS) $(filter-out $(SPEED_RESULTS) \
+  $(SPEED_CASES:%=$(BUILD)/tests/simulator/case/%.result),$(call test_results,$(SIMS)))
+
+test: $(TEST_RESULTS) | model-test
 	@$(RUN_TEST) --summary $(KNOWN_ISSUES) $^
 
 # The reference model's own checks against hand-worked values
@@ -145,6 +159,9 @@ $(BUILD)/verilator/top/model.status: $(BUILD)/filelists/top.f $(TB_DEPS)
 $(BUILD)/coverage/top/model.status: $(BUILD)/filelists/top.f $(TB_DEPS)
 	@$(call vl_model,$(VL_COVERAGE_FLAGS),$<,tb_top)
 
+$(BUILD)/speed/top/model.status: $(BUILD)/filelists/top.f $(TB_DEPS)
+	@$(call vl_model,$(VL_SPEED_FLAGS),$<,tb_top)
+
 $(BUILD)/tests/verilator/unit/%.result: $(BUILD)/verilator/unit/%/model.status
 	@$(RUN_TEST) $@ $* MODEL=$< 'MISSING=$(call unit_missing,$*)' \
 	  'GEN=$(call unit_gen,$*,$(basename $@))' \
@@ -166,6 +183,13 @@ $(BUILD)/tests/verilator/case/%.result: dv/tests/cases/%.json $(BUILD)/verilator
 	@$(RUN_TEST) $@ $* MODEL=$(BUILD)/verilator/top/model.status \
 	  'GEN=$(call case_gen,$*,$(basename $@))' \
 	  'SIM=$(BUILD)/verilator/top/obj/Vtb_top +dir=$(basename $@) $(VL_RUN)' \
+	  'CHECK=$(call case_check,$*,$(basename $@))'
+
+$(SPEED_CASES:%=$(BUILD)/tests/verilator/case/%.result): $(BUILD)/tests/verilator/case/%.result: \
+  dv/tests/cases/%.json $(BUILD)/speed/top/model.status $(MODEL_DEPS)
+	@$(RUN_TEST) $@ $* MODEL=$(BUILD)/speed/top/model.status \
+	  'GEN=$(call case_gen,$*,$(basename $@))' \
+	  'SIM=$(BUILD)/speed/top/obj/Vtb_top +dir=$(basename $@) $(VL_RUN)' \
 	  'CHECK=$(call case_check,$*,$(basename $@))'
 
 $(BUILD)/tests/coverage/case/%.result: dv/tests/cases/%.json $(BUILD)/coverage/top/model.status \
