@@ -3,9 +3,7 @@
 // A candidate's compare key is its lane value followed by its place in the tie order, so one
 // unsigned compare prefers the larger value and then the smaller abs(b), abs(a), b and a. Two
 // registered levels reduce a beat to one candidate and a third keeps the running best, which is
-// final four cycles after the last beat and holds until the next point starts. The tie fields are
-// registered with each lane's position and the keys travel with the candidates, so every level is
-// one compare and a mux.
+// final four cycles after the last beat and holds until the next point starts.
 module pst_peak_argmax
   import pst_pkg::NORM_LANES, pst_pkg::LANE_W;
 #(
@@ -36,8 +34,7 @@ module pst_peak_argmax
   localparam int unsigned COL_CENTER = ARRAY_COLS / 2;
   localparam int unsigned COL_STEP = NORM_LANES % ARRAY_COLS;
   localparam int unsigned ROW_STEP = NORM_LANES / ARRAY_COLS;
-  localparam int unsigned TIE_W = 2 * ROW_W + 2 * COL_W;
-  localparam int unsigned KEY_W = 1 + LANE_W + TIE_W;
+  localparam int unsigned KEY_W = 1 + LANE_W + 2 * ROW_W + 2 * COL_W;
 
   typedef struct packed {
     logic                     valid;
@@ -48,21 +45,23 @@ module pst_peak_argmax
     logic                     es_zero;
   } candidate_t;
 
-  // Place in the tie order, larger first: the inverted abs(b), abs(a), b and a
-  function automatic logic [TIE_W-1:0] tie_order(input logic [ROW_W-1:0] row,
-                                                 input logic [COL_W-1:0] col);
+  // Larger key wins: value in offset binary, then the inverted tie fields
+  function automatic logic [KEY_W-1:0] candidate_key(
+      input logic valid, input logic [LANE_W-1:0] value, input logic [ROW_W-1:0] row,
+      input logic [COL_W-1:0] col);
     logic [ROW_W-1:0] row_distance;
     logic [COL_W-1:0] col_distance;
     row_distance = (row >= ROW_W'(ROW_CENTER)) ? row - ROW_W'(ROW_CENTER) : ROW_W'(ROW_CENTER) - row;
     col_distance = (col >= COL_W'(COL_CENTER)) ? col - COL_W'(COL_CENTER) : COL_W'(COL_CENTER) - col;
-    return {~row_distance, ~col_distance, ~row, ~col};
+    return {valid, !value[LANE_W-1], value[LANE_W-2:0], ~row_distance, ~col_distance, ~row, ~col};
   endfunction
 
-  // Larger key wins: value in offset binary, then the place in the tie order
-  function automatic logic [KEY_W-1:0] candidate_key(input logic valid,
-                                                     input logic [LANE_W-1:0] value,
-                                                     input logic [TIE_W-1:0] tie);
-    return {valid, !value[LANE_W-1], value[LANE_W-2:0], tie};
+  function automatic candidate_t better(input candidate_t left, input candidate_t right);
+    logic [KEY_W-1:0] left_key;
+    logic [KEY_W-1:0] right_key;
+    left_key  = candidate_key(left.valid, left.value, left.row, left.col);
+    right_key = candidate_key(right.valid, right.value, right.row, right.col);
+    return (left_key > right_key) ? left : right;
   endfunction
 
   // Stage 1: beat and the positions of its four candidates
@@ -75,9 +74,7 @@ module pst_peak_argmax
   logic       [     ROW_W-1:0]             row_s1        [NORM_LANES];
   logic       [     COL_W-1:0]             col_s1        [NORM_LANES];
   logic       [   INDEX_W-1:0]             index_s1      [NORM_LANES];
-  logic       [     TIE_W-1:0]             tie_s1        [NORM_LANES];
   candidate_t                              candidate     [NORM_LANES];
-  logic       [     KEY_W-1:0]             candidate_key_s1[NORM_LANES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,32 +97,21 @@ module pst_peak_argmax
   end
 
   for (genvar lane = 0; lane < NORM_LANES; lane++) begin : g_position
-    logic [COL_W:0]   col_sum;
-    logic             col_wrap;
-    logic [ROW_W-1:0] row_next;
-    logic [COL_W-1:0] col_next;
+    logic [COL_W:0] col_sum;
+    logic           col_wrap;
 
     assign col_sum  = (COL_W + 1)'(col_s1[lane]) + (COL_W + 1)'(COL_STEP);
     assign col_wrap = col_sum >= (COL_W + 1)'(ARRAY_COLS);
 
-    always_comb begin
-      if (peak_argmax_first) begin
-        row_next = ROW_W'(lane / ARRAY_COLS);
-        col_next = COL_W'(lane % ARRAY_COLS);
-      end else begin
-        row_next = row_s1[lane] + ROW_W'(ROW_STEP) + ROW_W'(col_wrap);
-        col_next = COL_W'(col_wrap ? col_sum - (COL_W + 1)'(ARRAY_COLS) : col_sum);
-      end
-    end
-
     always_ff @(posedge clk) begin
       if (peak_argmax_valid) begin
-        row_s1[lane] <= row_next;
-        col_s1[lane] <= col_next;
-        tie_s1[lane] <= tie_order(row_next, col_next);
         if (peak_argmax_first) begin
+          row_s1[lane]   <= ROW_W'(lane / ARRAY_COLS);
+          col_s1[lane]   <= COL_W'(lane % ARRAY_COLS);
           index_s1[lane] <= INDEX_W'(lane);
         end else begin
+          row_s1[lane]   <= row_s1[lane] + ROW_W'(ROW_STEP) + ROW_W'(col_wrap);
+          col_s1[lane]   <= COL_W'(col_wrap ? col_sum - (COL_W + 1)'(ARRAY_COLS) : col_sum);
           index_s1[lane] <= index_s1[lane] + INDEX_W'(NORM_LANES);
         end
       end
@@ -139,19 +125,13 @@ module pst_peak_argmax
             index: index_s1[lane],
             es_zero: es_zero_s1[lane]
         };
-    assign candidate_key_s1[lane] = candidate_key(lane_valid_s1[lane], lane_s1[lane], tie_s1[lane]);
   end
 
   // Stage 2: pairs
-  logic                   valid_s2;
-  logic                   first_s2;
-  logic                   last_s2;
-  candidate_t             pair_s2     [2];
-  logic       [KEY_W-1:0] pair_key_s2 [2];
-  logic       [      1:0] lane_first_s1;
-
-  assign lane_first_s1[0] = candidate_key_s1[0] > candidate_key_s1[1];
-  assign lane_first_s1[1] = candidate_key_s1[2] > candidate_key_s1[3];
+  logic       valid_s2;
+  logic       first_s2;
+  logic       last_s2;
+  candidate_t pair_s2  [2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,11 +147,8 @@ module pst_peak_argmax
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      for (int pair = 0; pair < 2; pair++) begin
-        pair_s2[pair]     <= lane_first_s1[pair] ? candidate[2*pair] : candidate[2*pair+1];
-        pair_key_s2[pair] <= lane_first_s1[pair] ? candidate_key_s1[2*pair]
-                                                 : candidate_key_s1[2*pair+1];
-      end
+      pair_s2[0] <= better(candidate[0], candidate[1]);
+      pair_s2[1] <= better(candidate[2], candidate[3]);
     end
   end
 
@@ -181,7 +158,14 @@ module pst_peak_argmax
   logic                   last_s3;
   candidate_t             beat_best_s3;
   logic       [KEY_W-1:0] beat_key_s3;
+  logic       [KEY_W-1:0] pair_key_s2   [2];
   logic                   pair_first_s2;
+
+  for (genvar pair = 0; pair < 2; pair++) begin : g_pair_key
+    assign pair_key_s2[pair] = candidate_key(
+        pair_s2[pair].valid, pair_s2[pair].value, pair_s2[pair].row, pair_s2[pair].col
+    );
+  end
 
   assign pair_first_s2 = pair_key_s2[0] > pair_key_s2[1];
 
