@@ -51,6 +51,37 @@ proc read_lines {file} {
   return [lsearch -all -inline -not -regexp $lines {^#}]
 }
 
+# Worst path from each input port and to each output port, the bits of a bus taken together
+proc port_names {ports} {
+  set names {}
+  foreach port $ports {
+    regsub {\[\d+\]$} [get_full_name $port] {} name
+    if {$name ni $names} {
+      lappend names $name
+    }
+  }
+  return [lsort $names]
+}
+
+proc port_slack {report} {
+  foreach line [read_lines $report] {
+    if {[regexp {^Endpoint \S+, slack (\S+), from \S+} $line -> slack]} {
+      return [format "%9s ps" $slack]
+    }
+  }
+  return [format "%12s" "no path"]
+}
+
+file mkdir $out_dir/ports
+set input_ports [port_names [all_inputs -no_clocks]]
+set output_ports [port_names [all_outputs]]
+foreach name $input_ports {
+  report_checks -from [get_ports $name*] -format end -digits 1 > $out_dir/ports/from_$name.rpt
+}
+foreach name $output_ports {
+  report_checks -to [get_ports $name*] -format end -digits 1 > $out_dir/ports/to_$name.rpt
+}
+
 # Slack by the estimate of the layout, from the notes FLOW-040 and FLOW-046 of this run
 # Make sends the run's messages to synth.log beside the reports, and no command returns these
 # figures, so they are read back from there. A note that is missing or not understood stops the run.
@@ -128,11 +159,22 @@ dict for {unit figures} $units {
 puts $summary [format "%-20s %9s %9d %12.1f" total "" {*}$total]
 
 puts $summary ""
-puts $summary "ten worst paths"
+puts $summary "ten worst endpoints, each with its worst path"
 foreach line [read_lines $out_dir/endpoints.rpt] {
   if {[regexp {^Endpoint (\S+), slack (\S+), from (\S+)} $line -> end slack start]} {
     puts $summary [format "%9s ps  %s -> %s" $slack $start $end]
   }
+}
+
+puts $summary ""
+puts $summary "worst slack from each input port"
+foreach name $input_ports {
+  puts $summary [format "%s  %s" [port_slack $out_dir/ports/from_$name.rpt] $name]
+}
+puts $summary ""
+puts $summary "worst slack to each output port"
+foreach name $output_ports {
+  puts $summary [format "%s  %s" [port_slack $out_dir/ports/to_$name.rpt] $name]
 }
 
 # Addressed storage over 4,096 bits belongs behind the RAM wrapper
