@@ -148,6 +148,30 @@ points already in the arrays finish and their records are dropped, and every iss
 completes. Once every unit reports idle the completion is posted and the next job starts with an
 empty band.
 
+Port timing
+-----------
+
+The constraints give the APB and AXI partners 35 % of the cycle on their side of every port, which
+leaves us about 1.1 ns less the clock uncertainty. Every input therefore reaches only flop enables,
+multiplexer selects or a few gates in front of a flop, and every output comes straight from a flop.
+Three places needed a structure of their own.
+
+The AR channel of ``pst_rdma`` is a two-entry slice, the output register and a spare entry. The
+arbiter grants a burst whenever the spare entry is free and never looks at ``axi_arready``. A
+granted burst goes into the output register when that is empty or being taken, and into the spare
+entry otherwise. So ``axi_arready`` only moves the slice, and addresses still go out one per cycle
+while it stays high. The spare entry counts toward the eight outstanding bursts. It is dropped on
+an error or an abort, because its address was never offered.
+
+``pst_wdma`` stops the merge, the block buffer and the address channel in the cycle after a write
+error response, from the registered error. ``axi_bvalid`` and ``axi_bresp`` then only drive the
+response counters and the error and done flops. An address loaded in the cycle of the error
+response is offered in the next cycle, which the abort rules allow.
+
+A push to the job queue of ``pst_csr`` only moves the tail pointer. The free tail slot copies the
+staging registers in every cycle, so the decode of a write to ``PUSH`` stays off the write enables
+of the queue.
+
 Budgets
 -------
 

@@ -22,8 +22,10 @@ the job, the record index, the address, the expected value and the value seen.
    * - File
      - Contents
    * - ``dv/tb/tb_top.sv``
-     - Clock, reset, the design, the job pusher and completion collector, register and irq
-       checks, watchdog
+     - Clock, reset, the job pusher and completion collector, register and irq checks, watchdog
+   * - ``dv/tb/pst_tb_harness.svh``
+     - Port signals, the design and its bus partners, included by ``tb_top`` and by the netlist
+       testbenches ``tb_gate`` and ``tb_reset``
    * - ``dv/tb/pst_tb_pkg.sv``
      - Case file readers, sparse memory image, job bookkeeping and scoreboard
    * - ``dv/tb/pst_tb_apb_driver.sv``
@@ -33,7 +35,10 @@ the job, the record index, the address, the expected value and the value seen.
    * - ``dv/tb/tb_cover.sv``
      - Cover properties on the ports
    * - ``dv/checkers/pst_top_checker.sv``
-     - Port assertions, bound by ``dv/checkers/pst_top_bind.sv``
+     - Port assertions, bound by ``dv/checkers/pst_top_bind.sv`` to the RTL and to a netlist
+   * - ``dv/checkers/pst_latency_checker.sv``
+     - Record latency and dispatch gap, bound to internal nets of the RTL by
+       ``dv/checkers/pst_latency_bind.sv``
 
 Jobs are pushed in file order, writing only the staging registers that changed since the last
 push, so the retention of staging values is exercised on every case. A job the model expects to
