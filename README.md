@@ -40,6 +40,10 @@ and the test plan in `doc/testplan.rst`.
 make lint test elab
 ```
 
+`make test` runs every unit test and top-level case in Verilator and in the simulator, except
+`throughput_full`, whose targets are measured in Verilator. That case runs in Verilator alone, on a
+model built for run time, and it starts first because it is the longest.
+
 `bash .ci/run` installs the Python packages of `dv/requirements.txt` and runs the same targets
 plus `make coverage` (line and branch coverage), `make formal` (SymbiYosys proofs at reduced
 sizes) and `make mutants` for every unit. `make synth` (full-size synthesis and timing) and
@@ -70,17 +74,24 @@ targets. The tools behind each step and their versions are in `tools/README.rst`
 | Largest displacement error against a double-precision fit, peak NCC at least 0.3 | 0.00057 sample | at most 1/256 sample | `make test` (case `accuracy`) |
 | RMS axial error on speckle, shifts from -3 to +3 samples | 0.021 sample | at most 0.05 sample | `make test` (case `speckle_shifts`) |
 | Record latency from dispatch and dispatch gap, every point of every top-level case | largest 311 and 100 cycles | at most 1,024 and 4,096 cycles | `make test` |
-| Worst negative slack at the slow corner, 575 MHz, full size | -175.5 ps (total -4.4 ns) | 0 | `make synth` |
+| Worst negative slack at the slow corner, 575 MHz, full size | -26.8 ps (total -0.54 ns) | 0 | `make synth` |
+| Worst slack from an input port and to an output port, full size | +205.1 ps (`apb_paddr`) and +879.1 ps (`axi_wstrb`) | 0 or more | `make synth` |
 | Worst slack by synthesis's estimate of the layout, full size | +6 ps | 0 or more | `make synth` |
-| Cells and area of the full-size design | 1,032,667 cells, 176,341 um2 | | `make synth` |
+| Cells and area of the full-size design | 1,032,755 cells, 176,367 um2 | | `make synth` |
 | Inferred memory over 4,096 bits outside the RAM wrapper | none | none | `make synth` |
-| Setup and hold slack at WC and BC, reduced top, 575 MHz | setup 18.1 and 602.0 ps, hold 43.6 and 15.3 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
+| Setup and hold slack at WC and BC, reduced top, 575 MHz | setup 91.5 and 641.9 ps, hold 41.4 and 12.3 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
 | Setup and hold slack at WC and BC, `pst_norm` and `pst_peak` alone, full size | setup at least 305.1 ps, hold at least 13.2 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
 | Routed and synthesized netlists proved equal to the RTL | reduced top (both), `pst_norm`, `pst_peak` | proved | `make pnr` (`pnr-equivalence`) |
 | Bit-exact case and reset from X on the reduced top's netlists | pass, synthesized and routed | pass | `make pnr` (`pnr-gate`) |
 | RTL line and branch coverage, with the exclusions of `dv/coverage_waivers.txt` | lines 3,181 of 3,199 (99.4 %), branches 6,583 of 6,638 (99.2 %), 57 cover points all hit | at least 90 % | `make coverage` |
-| Mutants, 30 drawn lines across the units | 29 killed, 1 proved equivalent by eqy (m23), none waived | every one killed or proved equivalent, at most 2 waived | `make mutants` |
+| Mutants, 29 drawn lines across the units | 28 killed, 1 proved equivalent by eqy (m23), none waived | every one killed or proved equivalent, at most 2 waived | `make mutants` |
 | Proofs at reduced sizes | band safety and progress by induction, array operand routing, PE stage enables, accumulation, drain and latencies unbounded for every sample value, read manager and write manager safety by induction, write manager job and take bounds, norm control latency and peak ready and record bounds | pass | `make formal` |
+
+The synthesis, layout and throughput rows, the proofs of the read and write managers and the
+mutants of the read and write managers, the registers and the peak unit were measured on the RTL
+with the AR output slice. The accuracy, coverage and other proof rows were measured before it, on
+RTL that the slice and the port changes did not touch, except that coverage now has the slice's
+lines to count and was not run again.
 
 ## Layout
 
@@ -88,19 +99,18 @@ targets. The tools behind each step and their versions are in `tools/README.rst`
 (BC) corners: the reduced top (`ARRAY_ROWS=2 ARRAY_COLS=3 KERNEL_SAMPLES=3 KERNEL_LINES=2
 SEARCH_RAMS=6 REF_RAMS=4`, with all eight units inside), and `pst_norm` and `pst_peak` alone at
 the full size, because the reduced size would shrink neither the NCC lanes nor the lane RAM. All
-three close at both corners. The figures below were measured on the RTL of commit 5f6588f and
-come from `build/pnr/<design>/figures.txt`.
+three close at both corners. The figures below come from `build/pnr/<design>/figures.txt`.
 
 | Design | Setup slack WC, BC (ps) | Hold slack WC, BC (ps) | Cells | Cell area (um2) | Die area (um2) | DRC violations | Unrouted nets |
 |---|---|---|---|---|---|---|---|
-| Reduced `pst_top` | 18.1, 602.0 | 43.6, 15.3 | 305,460 and 10 RAM macros | 55,487.7 | 120,743.0 | 0 | 0 |
+| Reduced `pst_top` | 91.5, 641.9 | 41.4, 12.3 | 304,652 and 10 RAM macros | 55,451.1 | 120,725.0 | 0 | 0 |
 | `pst_norm` | 394.8, 903.9 | 56.2, 13.2 | 108,088 | 14,110.4 | 30,214.1 | 0 | 0 |
 | `pst_peak` | 305.1, 945.6 | 48.3, 17.8 | 4,986 and 4 RAM macros | 927.9 | 2,009.1 | 0 | 0 |
 
 `make pnr-equivalence` proves each routed netlist, and the reduced top's netlist from synthesis,
 equal to the RTL at the same size, with the RAM macros compared at their pins and the check
 against added pulses on clocks and clears left on. The reduced top is proved whole, in one run
-each for the synthesized and the routed netlist (1,019 s and 616 s on three threads, at a peak near
+each for the synthesized and the routed netlist (557 s and 745 s on three threads, at a peak near
 10 GB). The ASAP7 flops store the complement of their D input, so the netlist's reset synchronizer
 holds the inverse of the RTL's, and the checker would not take its last flop as the source of the
 clears. The reference therefore reads `dv/equivalence/pst_reset_sync.sv`, the same synchronizer
@@ -111,25 +121,28 @@ behind these steps are described in `tools/README.rst`.
 
 ## Release
 
-Release 1.0 is not made. `make pnr` passes and the CI targets pass, but `make synth` still
-reports negative slack at the slow corner for the full-size design, so its timing sign-off at
-575 MHz is open (first item below). The known issues hold no data corruption, no hang and no
-missing feature.
+Release 1.0 is not made. `make pnr` passes, but `make synth` still reports negative slack at the
+slow corner for the full-size design, so its timing sign-off at 575 MHz is open (first item below).
+The CI targets passed on the RTL before the AR output slice, and on this RTL a subset of the tests
+and the proofs of the changed units have been run again. The known issues hold no data corruption,
+no hang and no missing feature.
 
 ## Known issues
 
 Each line gives the issue and its reason. Tests that fail but stay in the suite are listed in
 `dv/known_issues.txt`.
 
-- Timing at 575 MHz is not met in `make synth` at the full size. The worst paths run from the
-  `axi_arready` port through the read manager's burst grant into the line address registers of
-  `pst_rdma_line`, after the 35 % of the cycle that the constraints give the partner. Two rounds
-  of pipelining took the norm lanes, the peak fit and divider, the correlator accumulators and
-  kernel fan-out and the write manager's record count from -314.9 ps to a best of -22.8 ps (the
-  peak argmax loop, on the tree before its keys were registered). On the landed tree the argmax
-  path is gone and the read address path reads -175.5 ps, while the same path showed +64 ps in an
-  earlier run, because synthesis places and sizes the shared logic differently from run to run.
-  Its estimate of the layout is met (+6 ps), and the reduced-size layout closes at both corners.
+- Timing at 575 MHz is not met in `make synth` at the full size, by 26.8 ps (total 0.54 ns).
+  Every port meets its budget now that the AR channel has an output slice and no input reaches
+  more than a few gates, and `build/synth/summary.txt` lists the worst slack of each port. The
+  paths that fail are all inside the peak unit's argmax, from the lane to the pair registers and
+  from the pair to the beat registers, where synthesis builds the 39-bit key compare as a ripple
+  chain and then fans its result out to the 79 bits it selects. Registering the keys with the candidates took logic out
+  in front of that compare, but the run measured -154.9 ps on the same path, so the change was
+  taken back. Results move by up to 200 ps between runs of nearly the same RTL (a run on an
+  intermediate tree read -187.6 ps in the band's dispatch, which that tree had not changed),
+  because synthesis meets the clock by its own estimate of the layout (+6 ps) and sizes high
+  fan-out nets for that.
   No timing exception is used apart from the reset paths.
 - The array sum proofs leave the multiplier's arithmetic out, because every PE's product register
   is a free value in them. The corr unit test runs a free-running PE through all 2^24 operand
@@ -150,8 +163,6 @@ Each line gives the issue and its reason. Tests that fail but stay in the suite 
 - At the reduced size of the gate-level test every point is a lateral edge, so no record is valid
   and the threshold path is not exercised at gate level. The CONFIG register reads the full-size
   geometry there too, as the specification fixes it.
-- The rdma checker requires no new read address in the cycle of the error pulse, which is
-  stricter than the specification allows. No test has fired it.
 - Line coverage counts procedural lines only, because Verilator does not count continuous
   assignments, so the line figure overstates what was exercised.
 - Two cover points are excluded with their reason in `dv/coverage_waivers.txt`: read
