@@ -1,0 +1,268 @@
+#!/usr/bin/env python3
+"""Compare a beamformer case's dumps, completions and timing with the model's expectations."""
+
+import argparse
+import json
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from bf_gen import pattern_words  # noqa: E402
+
+BLOCK_BYTES = 256
+BEAT_BYTES = 16
+FRAME_CYCLES_MAX = 821_000
+UTILIZATION_CYCLES_MAX = 546_100
+UTILIZATION_MIN = 0.90
+TOKENS_PER_FRAME = 491_520
+RMS_LIMIT = 0.01
+AXIAL_LIMIT = 1.0
+LATERAL_LIMIT = 1.0
+SEARCH_LINES = 6
+SEARCH_SAMPLES = 12
+
+
+class CheckError(Exception):
+    pass
+
+
+def data_lines(path):
+    try:
+        text = Path(path).read_text()
+    except OSError as error:
+        raise CheckError(f"cannot read {path}: {error}") from error
+    for number, line in enumerate(text.splitlines(), 1):
+        line = line.strip()
+        if line and not line.startswith("#"):
+            yield number, line.split()
+
+
+def read_dump(path, base, size):
+    """Dumped bytes as 16-bit words from base, size bytes, every beat required."""
+    words = np.zeros(size // 2, dtype=np.uint16)
+    seen = np.zeros(size // BEAT_BYTES, dtype=bool)
+    for number, fields in data_lines(path):
+        try:
+            address = int(fields[0], 16)
+            value = bytes.fromhex(fields[1])
+        except (ValueError, IndexError) as error:
+            raise CheckError(f"{path}:{number}: {error}") from error
+        if len(fields) != 2 or len(value) != 16:
+            raise CheckError(f"{path}:{number}: not a dump line")
+        offset = address - base
+        if offset % BEAT_BYTES or not 0 <= offset < size:
+            raise CheckError(f"{path}:{number}: address {address:x} outside the dump")
+        beat = np.frombuffer(value[::-1], dtype="<u2")
+        words[offset // 2:offset // 2 + 8] = beat
+        seen[offset // BEAT_BYTES] = True
+    if not seen.all():
+        raise CheckError(f"{path}: {np.count_nonzero(~seen)} beats missing")
+    return words
+
+
+def output_words(frame):
+    return frame.astype(np.int16).view(np.uint16)
+
+
+def check_region(directory, item, failures):
+    """Every output word against the model, or the block rule for jobs cut short."""
+    tag = item["tag"]
+    pitch, lines, samples = item["out_pitch"], item["lines"], item["samples"]
+    guard = item["guard"]
+    low = item["out_base"] - guard
+    size = lines * pitch + 2 * guard
+    words = read_dump(directory / item["dump"], low, size)
+    fill = pattern_words(low, size // 2)
+    expected = np.load(directory / f"expected_{tag}.npy")
+    frame = words[guard // 2:guard // 2 + lines * pitch // 2].reshape(lines, pitch // 2)
+    frame_fill = fill[guard // 2:guard // 2 + lines * pitch // 2].reshape(lines, pitch // 2)
+    data = frame[:, :samples]
+    model = output_words(expected)
+    untouched = frame_fill[:, :samples]
+
+    # Guards and line tails
+    outside = np.concatenate([words[:guard // 2] != fill[:guard // 2],
+                              words[-guard // 2:] != fill[-guard // 2:],
+                              (frame[:, samples:] != frame_fill[:, samples:]).ravel()])
+    if outside.any():
+        failures.append(f"tag {tag}: {np.count_nonzero(outside)} words written outside the "
+                        "frame's samples")
+
+    status = item["status"]
+    if status == "done":
+        wrong = data != model
+        if wrong.any():
+            lines_hit, samples_hit = np.nonzero(wrong)
+            l, k = int(lines_hit[0]), int(samples_hit[0])
+            failures.append(
+                f"tag {tag}: {np.count_nonzero(wrong)} of {wrong.size} output words differ, first "
+                f"line {l} sample {k}: expected {int(expected[l, k])}, seen "
+                f"{int(data[l, k].astype(np.int16))} (0x{int(data[l, k]):04x})")
+        return int(np.count_nonzero(wrong)), 0
+
+    # Jobs cut short: whole 256-byte blocks, or whole beats after a reset
+    unit = (BEAT_BYTES if status == "reset" else BLOCK_BYTES) // 2
+    mixed = 0
+    written = 0
+    for l in range(lines):
+        for first in range(0, samples, unit):
+            last = min(first + unit, samples)
+            seen = data[l, first:last]
+            if np.array_equal(seen, model[l, first:last]):
+                written += 1
+            elif not np.array_equal(seen, untouched[l, first:last]):
+                mixed += 1
+                if mixed <= 3:
+                    failures.append(f"tag {tag}: line {l} samples {first} to {last - 1} are "
+                                    "neither the model's output nor untouched")
+    print(f"bf_check: tag {tag} ({status}): {written} blocks written, {mixed} bad")
+    return mixed, written
+
+
+def check_completions(directory, expected, failures):
+    seen = [fields for _, fields in data_lines(directory / "completions.txt")]
+    wanted = expected["completions"]
+    pushes = {item["tag"]: item for item in expected["pushes"]}
+    if len(seen) != len(wanted):
+        failures.append(f"{len(seen)} completions popped, {len(wanted)} expected")
+    for index, (want, got) in enumerate(zip(wanted, seen)):
+        if want == "empty":
+            if got != ["empty"]:
+                failures.append(f"completion {index}: expected empty, seen {' '.join(got)}")
+            continue
+        if len(got) != 5:
+            failures.append(f"completion {index}: cannot parse {' '.join(got)}")
+            continue
+        try:
+            values = [int(v) for v in got]
+        except ValueError:
+            failures.append(f"completion {index}: cannot parse {' '.join(got)}")
+            continue
+        model = pushes[want["tag"]]["completion"]
+        if want["status"] == 0:
+            target = [want["tag"], 0] + model[2:]
+            if values != target:
+                failures.append(f"completion {index}: expected {target}, seen {values}")
+        else:
+            # A job cut short has counted part of its frame at most
+            if values[:2] != [want["tag"], want["status"]]:
+                failures.append(f"completion {index}: expected tag {want['tag']} status "
+                                f"{want['status']}, seen {values}")
+            elif values[3] > model[3] or values[4] > model[4] or values[2] > model[2]:
+                failures.append(f"completion {index}: counts {values[2:]} exceed the whole "
+                                f"job's {model[2:]}")
+
+
+def check_accuracy(directory, item, failures):
+    from scipy.signal import hilbert
+
+    words = read_dump(directory / item["dump"], item["out_base"] - item["guard"],
+                      item["lines"] * item["out_pitch"] + 2 * item["guard"])
+    guard = item["guard"] // 2
+    frame = words[guard:guard + item["lines"] * item["out_pitch"] // 2]
+    frame = frame.reshape(item["lines"], -1)[:, :item["samples"]].view(np.int16).astype(np.float64)
+    reference = np.load(directory / item["reference"])
+    peak = np.max(np.abs(reference))
+    rms = float(np.sqrt(np.mean((frame - reference) ** 2)))
+    print(f"bf_check: tag {item['tag']}: RMS difference {rms:.2f} = {100 * rms / peak:.3f} % of "
+          f"peak {peak:.0f} (limit {100 * RMS_LIMIT:.1f} %)")
+    if rms > RMS_LIMIT * peak:
+        failures.append(f"tag {item['tag']}: RMS difference {100 * rms / peak:.3f} % of peak")
+
+    envelope = np.abs(hilbert(frame, axis=1))
+    for x, z, _ in item["targets"]:
+        line = (x * 64 - item["x0"]) / item["line_pitch"]
+        sample = (z * 64 - item["z0"]) / 32
+        l0 = max(0, int(round(line)) - SEARCH_LINES)
+        l1 = min(item["lines"], int(round(line)) + SEARCH_LINES + 1)
+        k0 = max(0, int(round(sample)) - SEARCH_SAMPLES)
+        k1 = min(item["samples"], int(round(sample)) + SEARCH_SAMPLES + 1)
+        part = envelope[l0:l1, k0:k1]
+        pl, pk = np.unravel_index(np.argmax(part), part.shape)
+        found_line, found_sample = l0 + pl, k0 + pk
+        lateral = found_line - line
+        axial = found_sample - sample
+        print(f"bf_check: tag {item['tag']}: target ({x}, {z}) at line {line:.2f} sample "
+              f"{sample:.2f}, peak at line {found_line} sample {found_sample} "
+              f"(lateral {lateral:+.2f}, axial {axial:+.2f})")
+        if abs(lateral) > LATERAL_LIMIT or abs(axial) > AXIAL_LIMIT:
+            failures.append(f"tag {item['tag']}: target ({x}, {z}) peak off by {lateral:+.2f} "
+                            f"lines, {axial:+.2f} samples")
+
+
+def check_throughput(directory, settings, failures):
+    marks = {}
+    for number, fields in data_lines(directory / "timing.txt"):
+        if len(fields) != 2:
+            raise CheckError(f"timing.txt:{number}: not a mark line")
+        marks[fields[0]] = int(fields[1])
+    try:
+        start, end = marks[settings["start"]], marks[settings["end"]]
+    except KeyError as error:
+        raise CheckError(f"timing.txt: mark {error} missing") from error
+    frames = settings["frames"]
+    per_frame = (end - start) / frames
+    lines = list(data_lines(directory / "utilization.txt"))
+    if len(lines) != 1 or len(lines[0][1]) != 2:
+        raise CheckError("utilization.txt: expected one line of two counts")
+    try:
+        tokens, total = (int(v) for v in lines[0][1])
+    except ValueError as error:
+        raise CheckError(f"utilization.txt: {error}") from error
+    busy = tokens / (end - start)
+    print(f"bf_check: {per_frame:.0f} cycles per frame over {frames} frames "
+          f"(limit {FRAME_CYCLES_MAX}, {UTILIZATION_CYCLES_MAX} for {UTILIZATION_MIN:.0%} "
+          f"utilization), {575e6 / per_frame:.0f} frames per second at 575 MHz")
+    print(f"bf_check: token cycles {tokens} of {total} simulated ({tokens / total:.1%}), "
+          f"{busy:.1%} of the frames' time, {tokens / frames:.0f} per frame "
+          f"(ideal {TOKENS_PER_FRAME})")
+    if per_frame > FRAME_CYCLES_MAX:
+        failures.append(f"{per_frame:.0f} cycles per frame, limit {FRAME_CYCLES_MAX}")
+    if per_frame > UTILIZATION_CYCLES_MAX:
+        failures.append(f"{per_frame:.0f} cycles per frame, utilization limit "
+                        f"{UTILIZATION_CYCLES_MAX}")
+    if busy < UTILIZATION_MIN:
+        failures.append(f"lane utilization {busy:.1%} of the frames' time")
+
+
+def check(case_path, directory):
+    json.loads(Path(case_path).read_text())
+    try:
+        expected = json.loads((directory / "expected.json").read_text())
+    except (OSError, ValueError) as error:
+        raise CheckError(f"cannot read expected.json: {error}") from error
+    failures = []
+    check_completions(directory, expected, failures)
+    for item in expected["pushes"]:
+        check_region(directory, item, failures)
+        if "accuracy" in expected["checks"] and item.get("reference"):
+            if item["status"] == "done":
+                check_accuracy(directory, item, failures)
+    if "throughput" in expected["checks"]:
+        check_throughput(directory, expected["throughput"], failures)
+    return failures
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("case")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    try:
+        failures = check(args.case, Path(args.out))
+    except (CheckError, OSError, ValueError, KeyError, ImportError) as error:
+        print(f"bf_check: FAIL: {error}")
+        return 1
+    for failure in failures:
+        print(f"bf_check: {failure}")
+    if failures:
+        print(f"bf_check: FAIL: {failures[0]}")
+        return 1
+    print("bf_check: pass")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,517 @@
+#!/usr/bin/env python3
+"""Build the memory image, testbench script and expected results of a beamformer case.
+
+A case is a JSON object with these keys:
+
+  seed        integer seed of every random choice
+  testbench   {"latency": cycles, "write_latency": cycles, "stall": percent}, all optional
+  verilator_only  true for full frames, which the build runs in Verilator only
+  checks      any of "exact", "accuracy", "throughput" ("exact" is always on)
+  throughput  {"start": mark, "end": mark, "frames": count} for the throughput check
+  jobs        named register sets, keys as in JOB_DEFAULTS, lengths in samples:
+    lines, samples, degrees (one steering angle per transmit), time (t_a per angle), elem_pitch,
+    line_pitch, x0 (default centres the lines), z0, fnum
+    window      16-sample multiple, "auto" (the sufficient length), "tight" (the shortest with no
+                overflow on this job's data) or "tight-1" (one word shorter than that)
+    shift       integer, or "auto": the smallest shift that keeps the largest sum below peak, or
+                one less than the smallest that avoids saturation when saturate is true
+    weights     "hann", "random" (one zero entry) or 32 integers
+    record      record length R, or "auto": the highest window end plus record_margin
+    channels    {"kind": "random", "range": [low, high]} or {"kind": "targets", "targets":
+                [[x, z, amplitude], ...], "scatterers": n, "scatter_level": sigma, "noise": sigma,
+                "peak": largest quantized sample}
+    raw         register fields set after everything else, in register units
+    out_tail    bytes of every output line past 2S that must stay untouched
+    ch_gap      bytes added to the channel pitch and the angle stride
+  steps       the program, a list of one-key objects run in order:
+    {"push": job, "tag": t, "status": s}   load the job's registers and push it. s is "done"
+                                           (default), "read_error", "write_error", "aborted" or
+                                           "reset" (the job is cut by a reset and posts nothing).
+                                           "mark": name puts a timing mark right before the push,
+                                           and "abort": true sets the abort bit in the same write.
+                                           "overflow": true or false requires the model's overflow
+                                           count of the job to be nonzero or zero.
+    {"load": job}                          load the job's registers without a push
+    {"refuse": job, "field": f, "value": v, "reason": r}
+                                           load the job with one field changed and expect the push
+                                           to be refused for reason r (a push_refusals name, or
+                                           "queue_full" for an unchanged valid job). The sticky
+                                           bit is checked and cleared unless "keep" is true.
+    {"wait": n, "timeout": cycles}         poll until the completion queue holds n entries, by
+                                           default for three times the estimate of every job so far
+    {"pop": n}                             pop n completions, expected in push order
+    {"pop_empty": n}                       pop n times from an empty queue
+    {"abort": 1}                           software abort
+    {"read_error": {"job", "band", "angle", "element", "word"}}
+                                           error on the window word of that load (word counts from
+                                           the window start and must lie inside the record)
+    {"write_error": {"tag", "line", "band"}}
+                                           error on the first burst of that line segment
+    {"delay": n}, {"reset": n}, {"reset_apb_first": 1}, {"mark": name}, {"wait_irq": cycles}
+    {"read": [addr, expect, mask]}, {"write": [addr, data]}, {"poll": [addr, expect, mask, cycles]}
+"""
+
+import argparse
+import json
+import math
+import sys
+import time
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import bf_channels as channels  # noqa: E402
+import pst_bf_model as model  # noqa: E402
+
+JOB_DEFAULTS = {
+    "lines": 16, "samples": 256, "degrees": [0.0], "time": None, "elem_pitch": 2.0,
+    "line_pitch": 4 / 3, "x0": None, "z0": 32.0, "fnum": 1.5, "window": "auto", "shift": "auto",
+    "peak": 1600, "saturate": False, "weights": "hann", "record": "auto", "record_margin": 32,
+    "channels": {"kind": "random"}, "raw": {}, "out_tail": 256, "ch_gap": 0,
+}
+STATUS_CODES = {"done": 0, "read_error": 1, "write_error": 2, "aborted": 3, "reset": None}
+CHANNEL_BASE = 0x12_4000_0000
+OUT_BASE = 0x34_8000_0000
+REGION_GAP = 0x1_0000
+GUARD_BYTES = 512
+READ_RATE = 0.8
+START_CYCLES = 300
+
+
+class CaseError(Exception):
+    pass
+
+
+def pattern_words(address, count):
+    """Fill of output regions before a job: top nibble 0xA, never a sign-extended output."""
+    index = (np.int64(address) >> 1) + np.arange(count, dtype=np.int64)
+    return (0xA000 | ((index * 2654435761) >> 7) & 0xFFF).astype(np.uint16)
+
+
+# Job registers
+def quantized(value, scale):
+    return int(round(value * scale))
+
+
+def build_job(name, spec, rng):
+    settings = dict(JOB_DEFAULTS)
+    unknown = set(spec) - set(JOB_DEFAULTS)
+    if unknown:
+        raise CaseError(f"job {name}: unknown keys {sorted(unknown)}")
+    settings.update(spec)
+    job = model.default_job()
+    degrees = list(settings["degrees"])
+    lines, samples = settings["lines"], settings["samples"]
+    pitch = settings["line_pitch"]
+    x0 = settings["x0"] if settings["x0"] is not None else -(lines - 1) * pitch / 2
+    times = settings["time"] or [0.0] * len(degrees)
+    job.update(lines=lines, samples=samples, angles=len(degrees),
+               elem_pitch=quantized(settings["elem_pitch"], 64),
+               line_pitch=quantized(pitch, 64), x0=quantized(x0, 64),
+               z0=quantized(settings["z0"], 64), fnum=quantized(settings["fnum"], 32))
+    for a, degree in enumerate(degrees):
+        radians = math.radians(degree)
+        job["sin"][a] = quantized(math.sin(radians), 32768)
+        job["cos"][a] = min(quantized(math.cos(radians), 32768), 32767)
+        job["time"][a] = quantized(times[a], 64)
+    for a in range(len(degrees), model.MAX_ANGLES):
+        job["sin"][a] = int(rng.integers(-32768, 32768))
+        job["cos"][a] = int(rng.integers(-32768, 32768))
+        job["time"][a] = int(rng.integers(-(1 << 21), 1 << 21))
+
+    weights = settings["weights"]
+    if weights == "hann":
+        job["weights"] = [round(4095 * math.cos(math.pi * i / 64) ** 2) for i in range(32)]
+    elif weights == "random":
+        job["weights"] = [int(v) for v in rng.integers(0, 4096, 32)]
+        job["weights"][int(rng.integers(1, 32))] = 0
+    else:
+        job["weights"] = [int(v) for v in weights]
+
+    window = settings["window"]
+    if isinstance(window, int):
+        job["window"] = window
+    else:
+        job["window"] = sufficient_window(job)
+    job["record"] = record_length(job, settings)
+    job["ch_pitch"] = 2 * job["record"] + settings["ch_gap"]
+    job["angle_stride"] = model.ELEMENTS * job["ch_pitch"] + settings["ch_gap"]
+    job["out_pitch"] = -(-2 * samples // 256) * 256 + settings["out_tail"]
+    return job, settings
+
+
+def sufficient_window(job):
+    stored = model.stored(job)
+    band = min(model.BAND_SAMPLES, stored["samples"])
+    span = abs((stored["lines"] - 1) * stored["line_pitch"]) / 64
+    sin_max = max(abs(s) for s in stored["sin"][:stored["angles"]]) / 32768
+    z_max = stored["z0"] / 64 + (stored["samples"] - 1) / 2
+    fnum = stored["fnum"] / 32
+    length = band + 19 + span * sin_max + z_max * (math.sqrt(1 + 1 / (4 * fnum * fnum)) - 1)
+    return min(16 * math.ceil(length / 16), model.WINDOW_MAX)
+
+
+def record_length(job, settings):
+    if isinstance(settings["record"], int):
+        return settings["record"]
+    stored = model.stored(job)
+    top = 16
+    for band in range(-(-stored["samples"] // model.BAND_SAMPLES)):
+        for a in range(stored["angles"]):
+            top = max(top, model.window_start(job, band, a) + stored["window"])
+    top += settings["record_margin"]
+    return min(model.MAX_RECORD, 16 * math.ceil(top / 16))
+
+
+def tight_window(job, channel):
+    """Shortest window with no overflow on this job, searched upwards from 32."""
+    for window in range(32, model.WINDOW_MAX + 1, 16):
+        trial = dict(job, window=window)
+        if model.beamform(trial, channel).overflow_count == 0:
+            return window
+    raise CaseError("no window up to 512 avoids overflow")
+
+
+# Channel data
+def make_channel(job, settings, rng):
+    spec = settings["channels"]
+    kind = spec.get("kind", "random")
+    shape = (job["angles"], model.ELEMENTS, job["record"])
+    info = {"kind": kind, "clipped": 0, "targets": []}
+    if kind == "random":
+        low, high = spec.get("range", [-2048, 2047])
+        return rng.integers(low, high + 1, shape, dtype=np.int64), info
+    if kind == "targets":
+        x, z, amplitude = channels.scene(job, spec, rng)
+        signal = channels.synthesize(job, x, z, amplitude)
+        if spec.get("noise", 0):
+            signal += rng.normal(0, spec["noise"], signal.shape)
+        data, clipped = channels.quantize(signal, spec.get("peak", 1500))
+        info["clipped"] = clipped
+        info["targets"] = spec.get("targets", [])
+        return data, info
+    raise CaseError(f"unknown channel kind {kind}")
+
+
+def channel_words(data, rng):
+    # Bits 15:12 of a channel word are ignored, so fill them with noise
+    junk = rng.integers(0, 16, data.shape, dtype=np.int64) << 12
+    return ((data & 0xFFF) | junk).astype(np.uint16)
+
+
+def place_channel(job, settings, data, rng, memory, image):
+    """Lay the records out at the job's base with noise in every gap and in guards around them."""
+    stored = model.stored(job)
+    angles, record = stored["angles"], stored["record"]
+    stride_words = stored["angle_stride"] // 2
+    pitch_words = stored["ch_pitch"] // 2
+    total = (angles - 1) * stride_words + (model.ELEMENTS - 1) * pitch_words + record
+    guard = GUARD_BYTES // 2
+    block = rng.integers(0, 1 << 16, guard + total + guard, dtype=np.int64).astype(np.uint16)
+    words = channel_words(data, rng)
+    for a in range(angles):
+        for e in range(model.ELEMENTS):
+            start = guard + a * stride_words + e * pitch_words
+            block[start:start + record] = words[a, e]
+    base = stored["ch_base"] - GUARD_BYTES
+    memory.load(base, block)
+    image.append((base, block))
+    return base + 2 * len(block)
+
+
+# Script
+class Script:
+    def __init__(self):
+        self.lines = []
+        self.shadow = {}
+
+    def emit(self, *tokens):
+        self.lines.append(" ".join(str(t) for t in tokens))
+
+    def write(self, offset, value):
+        self.emit("write", f"{offset:03x}", f"{value & 0xFFFF_FFFF:x}")
+
+    def load(self, job):
+        for offset, value in model.register_writes(job):
+            if self.shadow.get(offset, 0) != value:
+                self.write(offset, value)
+                self.shadow[offset] = value
+
+    def reset(self):
+        self.shadow = {}
+
+
+def estimate_cycles(job, latency, stall):
+    """Rough simulated cycles of one job: window loads against compute per band and angle."""
+    stored = model.stored(job)
+    rate = READ_RATE * (1 - stall / 100)
+    load = model.ELEMENTS * stored["window"] / 8 / rate + latency
+    groups = -(-stored["lines"] // model.GROUP_LINES)
+    total = START_CYCLES + load
+    for first in range(0, stored["samples"], model.BAND_SAMPLES):
+        band = min(model.BAND_SAMPLES, stored["samples"] - first)
+        total += stored["angles"] * max(groups * band, load * 0.9)
+    return int(total - load * 0.9 + 2 * groups * 256 + latency)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("case")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    started = time.time()
+    try:
+        generate(Path(args.case), Path(args.out))
+    except CaseError as error:
+        print(f"bf_gen: {args.case}: {error}")
+        return 1
+    print(f"bf_gen: {args.case} done in {time.time() - started:.1f} s")
+    return 0
+
+
+def generate(case_path, out):
+    try:
+        case = json.loads(case_path.read_text())
+    except (OSError, ValueError) as error:
+        raise CaseError(f"cannot read case: {error}") from error
+    unknown = set(case) - {"seed", "testbench", "checks", "throughput", "jobs", "steps",
+                           "verilator_only"}
+    if unknown:
+        raise CaseError(f"unknown case keys {sorted(unknown)}")
+    rng = np.random.default_rng(case.get("seed", 0))
+    bench = case.get("testbench", {})
+    latency = bench.get("latency", 20)
+    stall = bench.get("stall", 0)
+    checks = set(case.get("checks", [])) | {"exact"}
+    out.mkdir(parents=True, exist_ok=True)
+
+    # Jobs and their channel data
+    memory = model.Memory()
+    image = []
+    jobs = {}
+    next_channel = CHANNEL_BASE
+    for name, spec in case["jobs"].items():
+        job, settings = build_job(name, spec, rng)
+        job["ch_base"] = next_channel + GUARD_BYTES
+        data, info = make_channel(job, settings, rng)
+        if settings["window"] == "tight":
+            job["window"] = tight_window(job, data)
+        elif settings["window"] == "tight-1":
+            job["window"] = tight_window(job, data) - 16
+        if settings["shift"] == "auto":
+            # Saturating jobs take one shift less than the largest sum needs
+            peak = max(model.beamform(dict(job, shift=0), data).peak, 1)
+            if settings["saturate"]:
+                shift = math.ceil(math.log2(peak / 2048)) - 1
+            else:
+                shift = math.ceil(math.log2(peak / settings["peak"]))
+            job["shift"] = max(0, min(model.MAX_SHIFT, shift))
+        else:
+            job["shift"] = settings["shift"]
+        for field, value in settings["raw"].items():
+            job[field] = value
+        end = place_channel(job, settings, data, rng, memory, image)
+        next_channel = (end + REGION_GAP) & ~0xFFFF
+        jobs[name] = {"job": job, "settings": settings, "data": data, "info": info}
+        if info["kind"] == "targets":
+            print(f"bf_gen: job {name}: {info['clipped']} channel samples clipped")
+
+    # Output regions, one per push
+    pushes = {}
+    next_out = OUT_BASE
+    for step in case["steps"]:
+        if "push" in step:
+            tag = step["tag"]
+            if tag in pushes:
+                raise CaseError(f"tag {tag} pushed twice")
+            source = jobs[step["push"]]["job"]
+            size = source["lines"] * source["out_pitch"]
+            pushes[tag] = {"name": step["push"], "out_base": next_out + GUARD_BYTES}
+            next_out = (next_out + size + 2 * GUARD_BYTES + REGION_GAP) & ~0xFFFF
+
+    # Program
+    script = Script()
+    script.emit("latency", latency)
+    script.emit("stall", stall)
+    if "write_latency" in bench:
+        script.emit("write_latency", bench["write_latency"])
+    pending = []
+    expected_completions = []
+    records = []
+    estimate = 0
+    for number, step in enumerate(case["steps"]):
+        key = next(iter(step))
+        if key == "push":
+            tag = step["tag"]
+            entry = jobs[step["push"]]
+            job = dict(entry["job"], tag=tag, out_base=pushes[tag]["out_base"])
+            reasons = model.push_refusals(job)
+            if reasons:
+                raise CaseError(f"step {number}: push of {step['push']} would be refused: "
+                                f"{reasons}")
+            status = step.get("status", "done")
+            if status not in STATUS_CODES:
+                raise CaseError(f"step {number}: unknown status {status}")
+            script.load(job)
+            if "mark" in step:
+                script.emit("mark", step["mark"])
+            script.write(model.CONTROL, 3 if step.get("abort") else 1)
+            pending.append(tag)
+            records.append({"tag": tag, "name": step["push"], "job": job, "status": status,
+                            "overflow": step.get("overflow")})
+            estimate += estimate_cycles(job, latency, stall)
+        elif key == "load":
+            script.load(jobs[step["load"]]["job"])
+        elif key == "refuse":
+            job = dict(jobs[step["refuse"]]["job"])
+            if "field" in step:
+                value = step["value"]
+                if isinstance(value, list):
+                    job[step["field"]] = list(value) + job[step["field"]][len(value):]
+                else:
+                    job[step["field"]] = value
+            reasons = model.push_refusals(job)
+            expect = step["reason"]
+            if expect == "queue_full":
+                if reasons:
+                    raise CaseError(f"step {number}: job for a full queue is invalid: {reasons}")
+            elif reasons != [expect]:
+                raise CaseError(f"step {number}: refusal reasons {reasons}, case expects {expect}")
+            script.load(job)
+            script.emit("write_refused", f"{model.CONTROL:03x}", "1")
+            script.emit("read", f"{model.IRQ_STATUS:03x}", "2", "2")
+            if not step.get("keep"):
+                script.write(model.IRQ_STATUS, 2)
+                script.emit("read", f"{model.IRQ_STATUS:03x}", "0", "2")
+        elif key == "wait":
+            timeout = step.get("timeout", 3 * estimate + 50_000)
+            script.emit("poll", f"{model.STATUS:03x}", f"{step['wait'] << 8:x}", "700", timeout)
+        elif key == "pop":
+            for _ in range(step["pop"]):
+                if not pending:
+                    raise CaseError(f"step {number}: pop with nothing pushed")
+                expected_completions.append(pending.pop(0))
+                script.emit("pop_completion")
+        elif key == "pop_empty":
+            for _ in range(step["pop_empty"]):
+                expected_completions.append("empty")
+                script.emit("pop_completion")
+        elif key == "abort":
+            script.write(model.CONTROL, 2)
+        elif key == "read_error":
+            spec = step["read_error"]
+            job = jobs[spec["job"]]["job"]
+            start = model.window_start(job, spec["band"], spec["angle"])
+            sample = start + 16 * spec["word"]
+            if not 0 <= sample < job["record"]:
+                raise CaseError(f"step {number}: read error word outside the record")
+            address = (job["ch_base"] + spec["angle"] * job["angle_stride"]
+                       + spec["element"] * job["ch_pitch"] + 2 * sample)
+            script.emit("read_error", f"{address:x}")
+        elif key == "write_error":
+            spec = step["write_error"]
+            job = jobs[pushes[spec["tag"]]["name"]]["job"]
+            address = (pushes[spec["tag"]]["out_base"] + spec["line"] * job["out_pitch"]
+                       + 512 * spec["band"])
+            script.emit("write_error", f"{address:x}")
+        elif key == "reset":
+            script.emit("reset", step["reset"])
+            script.reset()
+            for tag in pending:
+                if next(r for r in records if r["tag"] == tag)["status"] != "reset":
+                    raise CaseError(f"step {number}: tag {tag} pending at a reset")
+            pending = []
+        elif key == "reset_apb_first":
+            script.emit("reset_apb_first")
+            script.reset()
+        elif key in ("delay", "wait_irq"):
+            script.emit(key, step[key])
+        elif key == "mark":
+            script.emit("mark", step["mark"])
+        elif key == "read":
+            address, expect, mask = step["read"]
+            script.emit("read", f"{address:03x}", f"{expect:x}", f"{mask:x}")
+        elif key == "write":
+            address, data = step["write"]
+            script.write(address, data)
+            script.shadow[address] = None
+        elif key == "poll":
+            address, expect, mask, timeout = step["poll"]
+            script.emit("poll", f"{address:03x}", f"{expect:x}", f"{mask:x}", timeout)
+        else:
+            raise CaseError(f"step {number}: unknown step {key}")
+
+    # Expected frames
+    expected = {"checks": sorted(checks), "pushes": [], "completions": [],
+                "throughput": case.get("throughput")}
+    cache = {}
+    for record in records:
+        name, job, tag = record["name"], record["job"], record["tag"]
+        entry = jobs[name]
+        started = time.time()
+        key = (name, job["shift"])
+        if key not in cache:
+            channel = model.records(job, memory)
+            if not np.array_equal(channel, entry["data"]):
+                raise CaseError(f"job {name}: memory image does not hold its channel data")
+            cache[key] = model.beamform(job, channel)
+        result = cache[key]
+        seconds = time.time() - started
+        if record["overflow"] is not None and record["overflow"] != bool(result.overflow_count):
+            raise CaseError(f"tag {tag}: model overflow count {result.overflow_count}, case "
+                            f"expects {'some' if record['overflow'] else 'none'}")
+        np.save(out / f"expected_{tag}.npy", result.frame)
+        item = {
+            "tag": tag, "status": record["status"], "out_base": job["out_base"],
+            "out_pitch": job["out_pitch"], "lines": job["lines"], "samples": job["samples"],
+            "dump": f"out_{tag}.hex", "guard": GUARD_BYTES,
+            "completion": list(result.completion()), "x0": job["x0"],
+            "line_pitch": job["line_pitch"], "z0": job["z0"],
+            "targets": entry["info"]["targets"],
+        }
+        if "accuracy" in checks and entry["info"]["targets"]:
+            reference = model.delay_and_sum(job, entry["data"])
+            np.save(out / f"reference_{tag}.npy", reference)
+            item["reference"] = f"reference_{tag}.npy"
+        expected["pushes"].append(item)
+        print(f"bf_gen: tag {tag}: {job['lines']} x {job['samples']} x {job['angles']} angles, "
+              f"W {job['window']}, shift {job['shift']}, overflow {result.overflow_count}, "
+              f"saturated {result.saturated_count}, model {seconds:.1f} s")
+    for tag in expected_completions:
+        if tag == "empty":
+            expected["completions"].append("empty")
+            continue
+        record = next(r for r in records if r["tag"] == tag)
+        expected["completions"].append({"tag": tag, "status": STATUS_CODES[record["status"]]})
+
+    # Dumps, output fills and memory image
+    for item in expected["pushes"]:
+        low = item["out_base"] - item["guard"]
+        size = item["lines"] * item["out_pitch"] + 2 * item["guard"]
+        image.append((low, pattern_words(low, size // 2)))
+        script.emit("dump", f"{low:x}", size, item["dump"])
+    script.emit("end")
+    (out / "script.txt").write_text("\n".join(script.lines) + "\n")
+    write_image(out / "memory.hex", image)
+    (out / "expected.json").write_text(json.dumps(expected, indent=1) + "\n")
+    print(f"bf_gen: about {estimate} simulated cycles")
+
+
+def write_image(path, image):
+    with open(path, "w") as handle:
+        for base, words in image:
+            if base % 16:
+                raise CaseError(f"image block at {base:x} not 16-byte aligned")
+            count = -(-len(words) // 8) * 8
+            padded = np.zeros(count, dtype=np.uint16)
+            padded[:len(words)] = words
+            beats = padded.reshape(-1, 8)[:, ::-1].astype(">u2")
+            text = beats.tobytes().hex()
+            addresses = base + 16 * np.arange(len(beats))
+            handle.writelines(f"{address:x} {text[32 * i:32 * i + 32]}\n"
+                              for i, address in enumerate(addresses.tolist()))
+
+
+if __name__ == "__main__":
+    sys.exit(main())
