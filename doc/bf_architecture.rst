@@ -1,0 +1,197 @@
+Pomfret-STE beamformer architecture
+===================================
+
+The beamformer makes the RF frames that the tracker reads. For each plane-wave transmit it delays
+and sums the channel records of the 128 elements into every pixel of a frame of up to 192 lines by
+2,048 samples, and it adds the images of up to 8 transmit angles coherently into one compounded
+frame. Like the tracker it is a memory-to-memory engine: software queues frame jobs over APB, the
+block reads channel data over an AXI4 read port and writes the frame over an AXI4 write port, in
+the tracker's frame format. It shares only the generic FIFO, the RAM wrapper and the reset
+synchronizer with the tracker, and it runs on the same 575 MHz clock with one active-low reset.
+The behaviour at the ports and the arithmetic are fixed bit-exactly in the beamformer interface
+specification. This document explains how the design gets there.
+
+.. code-block:: text
+
+    APB --> pst_bf_csr -- job, start --> pst_bf_seq -- band, angle, group --> rdma, seed, lanes, sum
+    AXI AR/R <--> pst_bf_rdma -- window words --> pst_bf_chbuf (2 halves x 16 RAMs of 256 x 256)
+                                                     | one 16-sample word per lane request
+               pst_bf_seed -- next group's seeds --> pst_bf_lane x 128 (4 lines, one depth a cycle)
+                                                     | 4 x 128 weighted samples per cycle
+                                      pst_bf_sum (4 adder trees, band accumulator)
+                                                     | last angle: rounded, saturated
+                                      pst_bf_wdma (4-line transpose) --> AXI AW/W/B     irq <-- csr
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Job
+   * - ``pst_bf_csr``
+     - 1
+     - APB registers, geometry and both tables, a 4-entry job queue of checked copies, a 4-entry
+       completion queue, status and the interrupt
+   * - ``pst_bf_seq``
+     - 1
+     - Band, angle and group loops, window start and loads, ownership of the buffer halves, the
+       per-depth token, accumulator modes, credits, completion and abort
+   * - ``pst_bf_rdma``
+     - 1
+     - AXI read manager for channel windows, bursts of up to 256 bytes, 16 outstanding, zero words
+       outside the record, read error abort
+   * - ``pst_bf_chbuf``
+     - 1
+     - Two halves of 16 single-port 256 x 256 RAMs, fill writes, time-slotted word reads
+   * - ``pst_bf_seed``
+     - 1
+     - Exact integer square roots of the next group's 512 line and element pairs at two depths,
+       transmit accumulators and segment reciprocals
+   * - ``pst_bf_lane``
+     - 128
+     - One element: window words, four distance walks, delay, interpolation, weight and product
+   * - ``pst_bf_sum``
+     - 1
+     - Four 128-input carry-save trees, the band accumulator in 24 RAM macros, output rounding,
+       saturation and the job's counts
+   * - ``pst_bf_wdma``
+     - 1
+     - Double-buffered 4-line transpose, aligned 256-byte write bursts, write error abort
+
+Processing order
+----------------
+
+A frame is cut into bands of 256 output samples. Within a band the angles run one after another,
+and within an angle the lines run in groups of four adjacent lines. A group takes one depth per
+cycle for its four lines at once, so a full band of one angle is 48 groups of 256 cycles. Running
+band by band keeps the compound sums of only one band on chip (192 lines by 256 samples).
+
+The sequencer drives the whole array with one token per depth. The token carries the transmit
+delay of each of the four lines (a running sum of 32 cos θ at 2^-21 sample, rounded per cycle),
+the growth of the squared receive distance to the next depth, and the reciprocal of the next
+16-sample segment. All 128 lanes see the same token, and the sum unit gets a matching token that
+tells it the line mask, the depth and the accumulator mode. Lane products come back exactly
+``LANE_LATENCY`` cycles after their token, so the sum unit only delays its token by that much.
+
+Channel buffer
+--------------
+
+Every element needs, for one band and angle, the channel samples that any pixel of the band can
+reach. Delays grow with depth, so the window starts at the lowest delay of the band's first depth
+(less one sample, rounded down to 16) and runs for the job's W samples. Software sets W from the
+formula in the specification. For the throughput geometry 368 samples is enough, which is 23 words
+per element.
+
+``pst_bf_rdma`` loads the window of band b, angle a + 1 into one half of the channel buffer while
+the lanes read the window of band b, angle a from the other. A load of 128 elements x 23 words is
+5,888 read beats, and it has 12,288 cycles of compute to hide under. With 16 bursts of 16 beats in
+flight and a 200-cycle latency the port delivers about one beat per cycle, and with 25 % stalls
+about 0.7, so the load is done after about 8,500 cycles. Words outside the channel record are
+written as zeros and never read from memory.
+
+A half is refilled only 16 cycles after the last token of the last group that uses it. A lane can
+still have a word request of that half in flight up to then (its slot comes every 8 cycles and the
+read takes 3), and a fill must never meet a read on one single-port RAM.
+
+Each RAM holds 8 elements of 32 words, so it serves 8 lanes. The lanes of a RAM take turns in
+fixed slots of one cycle in eight. A lane needs a new word at most every 15 cycles, because its
+lowest needed sample grows by at most about one sample per depth (the transmit and receive terms
+each add at most half a sample). So a RAM is about half busy during a group, and the spare slots
+fetch the first three words of the next group before it starts.
+
+Lanes
+-----
+
+A lane holds three consecutive words of its element's window for the running group (the two it
+reads and a prefetched one) and three more for the next group. At each depth it takes the lowest
+needed sample m over the unmasked lines, keeps words c and c + 1 with c = (m - WS) / 16 clamped to
+the window, and interpolates each line's sample from them. The four lines of a group stay within
+about 15 samples of each other for line pitches up to 3.5 samples at 20°, so one pair of words
+covers all four lines. A pair that falls outside and has a nonzero weight is counted as an
+overflow and contributes zero, exactly as the specification defines it.
+
+The receive distance is never computed directly inside the lane. The seed unit gives each line
+the exact rounded distance at the group's first two depths and the residual RT - (2 RX - 1)^2. From
+then on the lane walks: the next distance is the old one plus a step u, where u differs from the
+previous step by -1 to +2 (the second difference of the distance is at most 16 d^2 / r^3 in 1/64
+sample, at most 1 for r of 16 samples or more). Of the four candidate steps exactly one keeps the
+residual in its range 0 to 8 RX, so the walk gives the exact integer square root at every depth.
+This recurrence is the one loop in the block that cannot be pipelined. The residual is about 22
+bits wide, and the lane forms the candidates' thresholds a cycle ahead, so that the loop is a set
+of narrow compares and a select.
+
+The weight index needs a multiply per line and segment (the line's aperture term F |DX| times the
+segment's reciprocal), so one multiplier per lane is shared by its four lines over the 16 depths of
+a segment and computes the next segment's weights ahead.
+
+Seeds
+-----
+
+The seed unit takes the next group's command as soon as the current group has started. It forms
+the squared lateral offsets of the 4 lines and 128 elements and feeds eight pipelined integer
+square-root units, one element (eight roots) per cycle, so all 1,024 roots are out after about 150
+cycles. Elements are sent in the order 0, 8, 16, ..., 120, 1, 9, ..., so that every RAM's lanes get
+their seeds early and can fetch their first words in their slots well before the group ends. A
+band shorter than 256 samples leaves less time, and its groups then wait for their seeds, which
+costs throughput on small frames and nothing else.
+
+Sums and compounding
+--------------------
+
+Each of the four adder trees adds 128 products of 24 bits. Two carry-propagate adds of about 30
+bits do not fit in one 1.74 ns cycle at the slow corner, so the trees stay in carry-save form with
+about two 4:2 compressor levels per stage and end in one 31-bit carry-propagate add in a stage of
+its own.
+
+The band accumulator holds A for 192 lines by 256 samples, 34 bits each, in 24 single-port
+2,048 x 39 RAM macros. They are banked by line of the group and by depth parity, 8 banks of 3
+macros, so a cycle's reads (one depth parity) never meet the writes of pixels read an odd number of
+cycles earlier (the other parity). Three controls are decoded from the angle on their own: read A
+when a ≠ 0, write A when a ≠ N - 1, and output when a = N - 1. A one-angle job therefore rounds P
+directly and never touches the accumulator. The next angle reads a pixel long after the previous
+angle wrote it at full size, and for short bands the sequencer starts an angle's first group at
+least ``ANGLE_MIN_CYCLES`` after the previous angle's first group.
+
+The write manager collects a group's four lines in a double-buffered transpose and writes each
+line's segment of the band as aligned 256-byte bursts. The sequencer holds two credits, one per
+transpose buffer, and spends one on each group of the last angle, so the sum unit never needs to
+stall.
+
+Jobs, errors and reset
+----------------------
+
+A push copies the job parameters, the geometry and both tables into the queue entry after checking
+all of them together, so a job always runs with exactly the set that was checked. A job starts only
+when a completion entry is free, so a completion is never lost. On a read error, a write error or a
+software abort the sequencer starts no new group or load, lets the running group finish, and posts
+the completion once the read manager has drained its bursts, the write manager has finished every
+burst it issued and the pipelines are empty.
+
+Clock and budgets
+-----------------
+
+At 575 MHz a cycle is 1.74 ns. Every multiply and every wide add has a stage of its own, RAM
+outputs are registered, and every AXI and APB input only reaches flop enables, a select or a little
+logic before a register. The AR and AW channels leave through two-entry output slices for that
+reason.
+
+.. list-table:: Throughput budget, throughput geometry (192 x 2,048, 5 angles)
+   :header-rows: 1
+
+   * - Item
+     - Cycles per frame
+   * - Compute, 8 bands x 5 angles x 48 groups x 256 cycles
+     - 491,520
+   * - Job start and first window load
+     - about 8,500
+   * - Last band through the trees, the accumulator and the last write response
+     - about 1,000
+   * - Group changes, with seeds and first words ready ahead
+     - 0
+   * - Expected total
+     - about 501,000
+   * - Target
+     - at most 821,000, and at most 546,100 for 90 % lane utilization
