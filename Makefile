@@ -81,7 +81,8 @@ UNIT_TESTS := $(patsubst dv/unit/%/,%,$(sort $(dir $(wildcard dv/unit/*/))))
 CASES := $(basename $(notdir $(wildcard dv/tests/cases/*.json)))
 TEST_IDS := $(addprefix unit/,$(UNIT_TESTS)) $(addprefix case/,$(CASES))
 test_results = $(foreach s,$(1),$(foreach t,$(TEST_IDS),$(BUILD)/tests/$(s)/$(t).result))
-CHECKERS := $(filter-out %_bind.sv,$(wildcard dv/checkers/*.sv)) $(wildcard dv/checkers/*_bind.sv)
+TRACKER_CHECKERS := $(filter-out dv/checkers/pst_bf_%,$(wildcard dv/checkers/*.sv))
+CHECKERS := $(filter-out %_bind.sv,$(TRACKER_CHECKERS)) $(filter %_bind.sv,$(TRACKER_CHECKERS))
 TB_FILES := $(shell sed -e 's|^\./||' dv/tb/tb.f 2>/dev/null)
 RUN_TEST := scripts/run-test
 
@@ -145,7 +146,10 @@ SPEED_RESULTS := $(if $(filter verilator,$(SIMS)),$(SPEED_CASES:%=$(BUILD)/tests
 TEST_RESULTS := $(SPEED_RESULTS) $(filter-out $(SPEED_RESULTS) \
   $(SPEED_CASES:%=$(BUILD)/tests/simulator/case/%.result),$(call test_results,$(SIMS)))
 
-test: $(TEST_RESULTS) $(BF_TEST_RESULTS) | model-test
+# The longest runs start first: the tracker's throughput case and the beamformer's full frames
+BF_FIRST_RESULTS := $(if $(filter verilator,$(SIMS)),$(BF_VERILATOR_ONLY:%=$(BUILD)/tests/verilator/bf/case/%.result))
+
+test: $(SPEED_RESULTS) $(BF_FIRST_RESULTS) $(TEST_RESULTS) $(BF_TEST_RESULTS) | model-test
 	@$(RUN_TEST) --summary $(KNOWN_ISSUES) $^
 
 # The reference models' own checks against hand-worked values
