@@ -1,0 +1,511 @@
+// Script-driven top-level testbench of pst_bf_top
+module tb_bf_top
+  import pst_bf_tb_pkg::*;
+#(
+    parameter int unsigned ELEMENTS = 128,
+    parameter int unsigned BAND_SAMPLES = 256,
+    parameter int unsigned WINDOW_WORDS = 32,
+    parameter int unsigned MAX_LINES = 192,
+    parameter int unsigned MAX_SAMPLES = 2048
+);
+
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int HALF_PERIOD = 5;
+  localparam int POWER_ON_RESET_CYCLES = 8;
+  localparam int FIRST_ACCESS_RESET_CYCLES = 4;
+  localparam longint unsigned WATCHDOG_CYCLES = 200_000;
+
+  logic clk = 0;
+  logic rst_n = 1;
+  logic irq;
+
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [9:0] apb_paddr;
+  logic [31:0] apb_pwdata;
+  logic [3:0] apb_pstrb;
+  logic [2:0] apb_pprot;
+  logic [31:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+
+  logic axi_arvalid;
+  logic axi_arready;
+  logic [AXI_ID_W-1:0] axi_arid;
+  logic [39:0] axi_araddr;
+  logic [7:0] axi_arlen;
+  logic [2:0] axi_arsize;
+  logic [1:0] axi_arburst;
+  logic [3:0] axi_arcache;
+  logic [2:0] axi_arprot;
+  logic axi_rvalid;
+  logic axi_rready;
+  logic [AXI_ID_W-1:0] axi_rid;
+  logic [127:0] axi_rdata;
+  logic [1:0] axi_rresp;
+  logic axi_rlast;
+  logic axi_awvalid;
+  logic axi_awready;
+  logic [AXI_ID_W-1:0] axi_awid;
+  logic [39:0] axi_awaddr;
+  logic [7:0] axi_awlen;
+  logic [2:0] axi_awsize;
+  logic [1:0] axi_awburst;
+  logic [3:0] axi_awcache;
+  logic [2:0] axi_awprot;
+  logic axi_wvalid;
+  logic axi_wready;
+  logic [127:0] axi_wdata;
+  logic [15:0] axi_wstrb;
+  logic axi_wlast;
+  logic axi_bvalid;
+  logic axi_bready;
+  logic [AXI_ID_W-1:0] axi_bid;
+  logic [1:0] axi_bresp;
+
+  pst_bf_tb_memory memory_h;
+  string dir;
+  string case_name;
+  string script_lines[$];
+  int script_numbers[$];
+  int completions_fd;
+  int timing_fd;
+  longint unsigned watchdog_cycles = WATCHDOG_CYCLES;
+  longint unsigned command_limit = WATCHDOG_CYCLES;
+  string command_text = "none";
+  int command_number = 0;
+  longint unsigned last_token_cycles = 0;
+
+  // Random start: rst_n falls at time 1, so every asynchronous reset sees an edge, and the
+  // assertions wait for one rising clock edge in reset
+  initial begin
+    $assertoff;
+    #1 rst_n = 0;
+    forever #HALF_PERIOD clk = ~clk;
+  end
+
+  initial begin
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+
+  pst_bf_top #(
+      .ELEMENTS    (ELEMENTS),
+      .BAND_SAMPLES(BAND_SAMPLES),
+      .WINDOW_WORDS(WINDOW_WORDS),
+      .MAX_LINES   (MAX_LINES),
+      .MAX_SAMPLES (MAX_SAMPLES)
+  ) u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .irq        (irq),
+      .apb_psel   (apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite (apb_pwrite),
+      .apb_paddr  (apb_paddr),
+      .apb_pwdata (apb_pwdata),
+      .apb_pstrb  (apb_pstrb),
+      .apb_pprot  (apb_pprot),
+      .apb_prdata (apb_prdata),
+      .apb_pready (apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .axi_arvalid(axi_arvalid),
+      .axi_arready(axi_arready),
+      .axi_arid   (axi_arid),
+      .axi_araddr (axi_araddr),
+      .axi_arlen  (axi_arlen),
+      .axi_arsize (axi_arsize),
+      .axi_arburst(axi_arburst),
+      .axi_arcache(axi_arcache),
+      .axi_arprot (axi_arprot),
+      .axi_rvalid (axi_rvalid),
+      .axi_rready (axi_rready),
+      .axi_rid    (axi_rid),
+      .axi_rdata  (axi_rdata),
+      .axi_rresp  (axi_rresp),
+      .axi_rlast  (axi_rlast),
+      .axi_awvalid(axi_awvalid),
+      .axi_awready(axi_awready),
+      .axi_awid   (axi_awid),
+      .axi_awaddr (axi_awaddr),
+      .axi_awlen  (axi_awlen),
+      .axi_awsize (axi_awsize),
+      .axi_awburst(axi_awburst),
+      .axi_awcache(axi_awcache),
+      .axi_awprot (axi_awprot),
+      .axi_wvalid (axi_wvalid),
+      .axi_wready (axi_wready),
+      .axi_wdata  (axi_wdata),
+      .axi_wstrb  (axi_wstrb),
+      .axi_wlast  (axi_wlast),
+      .axi_bvalid (axi_bvalid),
+      .axi_bready (axi_bready),
+      .axi_bid    (axi_bid),
+      .axi_bresp  (axi_bresp)
+  );
+
+  pst_bf_tb_apb_driver u_apb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .apb_psel   (apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite (apb_pwrite),
+      .apb_paddr  (apb_paddr),
+      .apb_pwdata (apb_pwdata),
+      .apb_pstrb  (apb_pstrb),
+      .apb_pprot  (apb_pprot),
+      .apb_prdata (apb_prdata),
+      .apb_pready (apb_pready),
+      .apb_pslverr(apb_pslverr)
+  );
+
+  pst_bf_tb_axi_memory #(
+      .AXI_ID_W(AXI_ID_W)
+  ) u_memory (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .axi_arvalid(axi_arvalid),
+      .axi_arready(axi_arready),
+      .axi_arid   (axi_arid),
+      .axi_araddr (axi_araddr),
+      .axi_arlen  (axi_arlen),
+      .axi_rvalid (axi_rvalid),
+      .axi_rready (axi_rready),
+      .axi_rid    (axi_rid),
+      .axi_rdata  (axi_rdata),
+      .axi_rresp  (axi_rresp),
+      .axi_rlast  (axi_rlast),
+      .axi_awvalid(axi_awvalid),
+      .axi_awready(axi_awready),
+      .axi_awid   (axi_awid),
+      .axi_awaddr (axi_awaddr),
+      .axi_awlen  (axi_awlen),
+      .axi_wvalid (axi_wvalid),
+      .axi_wready (axi_wready),
+      .axi_wdata  (axi_wdata),
+      .axi_wstrb  (axi_wstrb),
+      .axi_wlast  (axi_wlast),
+      .axi_bvalid (axi_bvalid),
+      .axi_bready (axi_bready),
+      .axi_bid    (axi_bid),
+      .axi_bresp  (axi_bresp)
+  );
+
+  // Cycle count and watchdog
+  always @(posedge clk) begin
+    tb_cycle++;
+    if (pst_bf_probe_pkg::token_cycles != last_token_cycles) begin
+      last_token_cycles = pst_bf_probe_pkg::token_cycles;
+      tb_progress();
+    end
+    if (tb_cycle > tb_progress_cycle + command_limit)
+      tb_fail($sformatf(
+              "watchdog: no APB transfer, AXI handshake or token for %0d cycles, in '%s' (script line %0d). %s. %s",
+              command_limit,
+              command_text,
+              command_number,
+              u_apb.pending(),
+              u_memory.pending()
+              ));
+  end
+
+  function automatic string base_name(string path);
+    int last = path.len() - 1;
+    while (last > 0 && path[last] == "/") last--;
+    for (int i = last; i >= 0; i--) if (path[i] == "/") return path.substr(i + 1, last);
+    return path.substr(0, last);
+  endfunction
+
+  function automatic void script_fail(string message);
+    tb_fail($sformatf("script line %0d '%s': %s", command_number, command_text, message));
+  endfunction
+
+  function automatic logic [63:0] hex_argument(token_list_t tokens, int index);
+    logic [63:0] value;
+    if (index >= tokens.size() || !parse_hex(tokens[index], value))
+      script_fail($sformatf("argument %0d must be a hex number", index));
+    return value;
+  endfunction
+
+  function automatic longint unsigned decimal_argument(token_list_t tokens, int index);
+    longint unsigned value;
+    if (index >= tokens.size() || !parse_decimal(tokens[index], value))
+      script_fail($sformatf("argument %0d must be a decimal number", index));
+    return value;
+  endfunction
+
+  function automatic void expect_arguments(token_list_t tokens, int count);
+    if (tokens.size() != count + 1)
+      script_fail($sformatf("expected %0d arguments, seen %0d", count, tokens.size() - 1));
+  endfunction
+
+  function automatic void load_script(string path);
+    int fd;
+    string line;
+    int number = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) tb_fail($sformatf("cannot open %s", path));
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      number++;
+      if (split(line).size() == 0) continue;
+      script_lines.push_back(line);
+      script_numbers.push_back(number);
+    end
+    $fclose(fd);
+  endfunction
+
+  // Reset asserted and released away from both clock edges, at a random point of the cycle
+  task automatic random_phase();
+    int offset = 1 + int'($urandom % (2 * HALF_PERIOD - 1));
+    if (offset == HALF_PERIOD) offset++;
+    @(posedge clk);
+    #(offset);
+  endtask
+
+  task automatic apply_reset(input longint unsigned cycles);
+    random_phase();
+    rst_n = 0;
+    for (longint unsigned i = 0; i < cycles; i++) @(posedge clk);
+    random_phase();
+    rst_n = 1;
+  endtask
+
+  task automatic reset_then_first_access();
+    logic [31:0] data;
+    logic error;
+    int waits;
+
+    @(negedge clk);
+    rst_n = 0;
+    repeat (FIRST_ACCESS_RESET_CYCLES) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1;
+    u_apb.read_first_after_reset(REG_ID, data, error, waits);
+    if (data !== ID_VALUE || error !== 1'b0)
+      script_fail($sformatf("ID read %08h with PSLVERR %b, expected %08h", data, error, ID_VALUE));
+    if (waits != 2)
+      script_fail($sformatf(
+                  "the access that starts in the first cycle after reset completed in access cycle %0d, expected 3",
+                  waits + 1
+                  ));
+  endtask
+
+  task automatic apb_write(input logic [9:0] address, input logic [31:0] data,
+                           input logic [3:0] strobe, input bit refused);
+    logic error;
+    u_apb.write(address, data, strobe, error);
+    if (error !== refused) script_fail($sformatf("PSLVERR %b, expected %b", error, refused));
+  endtask
+
+  task automatic apb_read_expect(input logic [9:0] address, input logic [31:0] expected,
+                                 input logic [31:0] mask);
+    logic [31:0] data;
+    u_apb.read(address, data);
+    if ((data & mask) !== (expected & mask))
+      script_fail($sformatf("read %08h, expected %08h under mask %08h", data, expected, mask));
+  endtask
+
+  task automatic poll(input logic [9:0] address, input logic [31:0] expected,
+                      input logic [31:0] mask, input longint unsigned timeout);
+    logic [31:0] data;
+    longint unsigned start = tb_cycle;
+    forever begin
+      u_apb.read(address, data);
+      if ((data & mask) === (expected & mask)) break;
+      if (tb_cycle - start >= timeout)
+        script_fail($sformatf(
+                    "last read %08h after %0d cycles, expected %08h under mask %08h",
+                    data,
+                    tb_cycle - start,
+                    expected,
+                    mask
+                    ));
+    end
+  endtask
+
+  task automatic wait_irq(input longint unsigned timeout);
+    longint unsigned start = tb_cycle;
+    forever begin
+      @(posedge clk);
+      if (irq === 1'b1) break;
+      if (tb_cycle - start >= timeout) script_fail($sformatf("irq low for %0d cycles", timeout));
+    end
+  endtask
+
+  // Overflow and saturated counts show the head entry, so they are read before the pop
+  task automatic pop_completion();
+    logic [31:0] overflow;
+    logic [31:0] saturated;
+    logic [31:0] entry;
+    u_apb.read(REG_COMPLETION_OVERFLOW, overflow);
+    u_apb.read(REG_COMPLETION_SATURATED, saturated);
+    u_apb.read(REG_COMPLETION, entry);
+    if (!entry[31]) begin
+      if (entry != 0) script_fail($sformatf("COMPLETION of an empty queue read %08h", entry));
+      $fdisplay(completions_fd, "empty");
+    end else begin
+      $fdisplay(completions_fd, "%0d %0d %0d %0d %0d", entry[7:0], entry[9:8], entry[10],
+                overflow[23:0], saturated[23:0]);
+    end
+    $fflush(completions_fd);
+  endtask
+
+  // Returns 1 at the end of the script
+  task automatic run_command(input token_list_t tokens, output bit finished);
+    string name = tokens[0];
+    finished = 0;
+    command_limit = watchdog_cycles;
+    case (name)
+      "write": begin
+        expect_arguments(tokens, 2);
+        apb_write(10'(hex_argument(tokens, 1)), 32'(hex_argument(tokens, 2)), 4'hF, 0);
+      end
+      "write_refused": begin
+        expect_arguments(tokens, 2);
+        apb_write(10'(hex_argument(tokens, 1)), 32'(hex_argument(tokens, 2)), 4'hF, 1);
+      end
+      "write_strobe": begin
+        expect_arguments(tokens, 3);
+        apb_write(10'(hex_argument(tokens, 1)), 32'(hex_argument(tokens, 2)), 4'(hex_argument(
+                  tokens, 3)), 0);
+      end
+      "read": begin
+        expect_arguments(tokens, 3);
+        apb_read_expect(10'(hex_argument(tokens, 1)), 32'(hex_argument(tokens, 2)),
+                        32'(hex_argument(tokens, 3)));
+      end
+      "poll": begin
+        expect_arguments(tokens, 4);
+        poll(10'(hex_argument(tokens, 1)), 32'(hex_argument(tokens, 2)), 32'(hex_argument(tokens, 3
+             )), decimal_argument(tokens, 4));
+      end
+      "wait_irq": begin
+        expect_arguments(tokens, 1);
+        wait_irq(decimal_argument(tokens, 1));
+      end
+      "pop_completion": begin
+        expect_arguments(tokens, 0);
+        pop_completion();
+      end
+      "delay": begin
+        longint unsigned cycles;
+        expect_arguments(tokens, 1);
+        cycles = decimal_argument(tokens, 1);
+        if (cycles > watchdog_cycles) command_limit = cycles + watchdog_cycles;
+        for (longint unsigned i = 0; i < cycles; i++) @(posedge clk);
+      end
+      "reset": begin
+        expect_arguments(tokens, 1);
+        apply_reset(decimal_argument(tokens, 1));
+      end
+      "reset_apb_first": begin
+        expect_arguments(tokens, 0);
+        reset_then_first_access();
+      end
+      "latency": begin
+        expect_arguments(tokens, 1);
+        u_memory.read_latency = int'(decimal_argument(tokens, 1));
+        if (u_memory.read_latency < 1) u_memory.read_latency = 1;
+      end
+      "write_latency": begin
+        expect_arguments(tokens, 1);
+        u_memory.write_latency = int'(decimal_argument(tokens, 1));
+        if (u_memory.write_latency < 1) u_memory.write_latency = 1;
+      end
+      "stall": begin
+        expect_arguments(tokens, 1);
+        u_memory.stall_percent = int'(decimal_argument(tokens, 1));
+        if (u_memory.stall_percent > 95)
+          script_fail("stall percentages above 95 are not supported");
+      end
+      "read_error": begin
+        expect_arguments(tokens, 1);
+        u_memory.arm_read_error(longint'(hex_argument(tokens, 1)));
+      end
+      "write_error": begin
+        expect_arguments(tokens, 1);
+        u_memory.arm_write_error(longint'(hex_argument(tokens, 1)));
+      end
+      "watchdog": begin
+        expect_arguments(tokens, 1);
+        watchdog_cycles = decimal_argument(tokens, 1);
+      end
+      "mark": begin
+        expect_arguments(tokens, 1);
+        $fdisplay(timing_fd, "%s %0d", tokens[1], tb_cycle);
+        $fflush(timing_fd);
+      end
+      "dump": begin
+        expect_arguments(tokens, 3);
+        memory_h.dump({dir, "/", tokens[3]}, longint'(hex_argument(tokens, 1)), decimal_argument(
+                      tokens, 2));
+      end
+      "end": begin
+        expect_arguments(tokens, 0);
+        finished = 1;
+      end
+      default: script_fail("unknown command");
+    endcase
+    tb_progress();
+  endtask
+
+  task automatic write_utilization();
+    int fd = $fopen({dir, "/utilization.txt"}, "w");
+    if (fd == 0) tb_fail({"cannot write ", dir, "/utilization.txt"});
+    $fdisplay(fd, "%0d %0d", pst_bf_probe_pkg::token_cycles, tb_cycle);
+    $fclose(fd);
+  endtask
+
+  initial begin
+    token_list_t tokens;
+    bit finished;
+
+    if (!$value$plusargs("dir=%s", dir)) tb_fail("no +dir=DIR given");
+    if (!$value$plusargs("case=%s", case_name)) case_name = base_name(dir);
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    memory_h = new;
+    memory_h.load({dir, "/memory.hex"});
+    u_memory.memory_h = memory_h;
+    load_script({dir, "/script.txt"});
+    completions_fd = $fopen({dir, "/completions.txt"}, "w");
+    timing_fd = $fopen({dir, "/timing.txt"}, "w");
+    if (completions_fd == 0 || timing_fd == 0) tb_fail({"cannot write the results into ", dir});
+
+    // Power-on reset
+    repeat (POWER_ON_RESET_CYCLES) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1;
+    tb_progress();
+
+    finished = 0;
+    foreach (script_lines[i]) begin
+      command_text = script_lines[i].substr(0, script_lines[i].len() - 1);
+      while (command_text.len() > 0 && is_space(
+          command_text[command_text.len()-1]
+      ))
+      command_text = command_text.substr(0, command_text.len() - 2);
+      command_number = script_numbers[i];
+      tokens = split(script_lines[i]);
+      run_command(tokens, finished);
+      if (finished) break;
+    end
+    if (!finished) tb_info("script ended without 'end'");
+
+    // A failed assertion of a bound checker may not stop every simulator
+    @(posedge clk);
+    if (pst_bf_probe_pkg::assertion_failures != 0)
+      tb_fail($sformatf(
+              "%0d assertion failures in the bound checkers", pst_bf_probe_pkg::assertion_failures
+              ));
+    write_utilization();
+    $fclose(completions_fd);
+    $fclose(timing_fd);
+    $display("PASS %s", case_name);
+    $finish;
+  end
+
+endmodule
