@@ -4,7 +4,10 @@ BF_TOP ?= pst_bf_top
 BF_RTL_F ?= rtl/pst_bf_top.f
 BF_TB_F := dv/bf/tb/tb.f
 BF_CASE_DIR := dv/tests/cases/bf
-BF_FRAME_TIMEOUT ?= 7200
+
+# The testbench's cycle watchdog catches a hung case, so this wall-clock limit only stops a
+# runaway. Four full frames take about 20 minutes in Verilator on a loaded machine.
+BF_CASE_TIMEOUT ?= 7200
 
 # The generic FIFO is shared with the tracker, so its checker comes along
 BF_SHARED_CHECKERS := dv/checkers/pst_fifo_checker.sv
@@ -41,16 +44,19 @@ bf_unit_missing = $(filter-out $(shell sed -e 's|^\./||' dv/bf/unit/$(1)/tb.f 2>
 bf_unit_gen = $(if $(wildcard dv/bf/unit/$(1)/gen.py),python3 dv/bf/unit/$(1)/gen.py --out $(2) --seed $(SEED))
 bf_case_gen = python3 dv/model/bf_gen.py $(BF_CASE_DIR)/$(1).json --out $(2)
 bf_case_check = python3 dv/model/bf_check.py $(BF_CASE_DIR)/$(1).json --out $(2)
-bf_case_timeout = $(if $(filter $(1),$(BF_VERILATOR_ONLY)),TEST_TIMEOUT=$(BF_FRAME_TIMEOUT))
 
 $(BUILD)/filelists/bf_top.f: FORCE
 	@mkdir -p $(@D)
 	@printf '%s\n' '-f $(BF_RTL_F)' $(BF_CHECKERS) '-f $(BF_TB_F)' > $@.tmp
 	@if cmp -s $@.tmp $@; then rm $@.tmp; else mv $@.tmp $@; fi
 
-# One Verilator model of the top serves every case
+# One Verilator model of the top serves every case. Its 128 lanes give some 100 MB of C++, which
+# takes over an hour to compile at the default optimization, so the model is compiled at -O1 and
+# its run-once code at -O0. Cycle counts do not depend on it.
+BF_VL_FLAGS = $(VL_FLAGS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+
 $(BUILD)/verilator/bf/top/model.status: $(BUILD)/filelists/bf_top.f $(BF_TB_DEPS)
-	@$(call vl_model,$(VL_FLAGS),$<,tb_bf_top)
+	@$(call vl_model,$(BF_VL_FLAGS),$<,tb_bf_top)
 
 $(BUILD)/verilator/bf/unit/%/model.status: $(BF_TB_DEPS) $$(wildcard dv/bf/unit/$$*/*)
 	@$(call vl_model,$(VL_FLAGS),dv/bf/unit/$*/tb.f,tb_$*)
@@ -68,14 +74,14 @@ $(BUILD)/tests/simulator/bf/unit/%.result: $(BF_TB_DEPS) $$(wildcard dv/bf/unit/
 
 $(BUILD)/tests/verilator/bf/case/%.result: $(BF_CASE_DIR)/%.json \
   $(BUILD)/verilator/bf/top/model.status $(BF_MODEL_DEPS)
-	@$(call bf_case_timeout,$*) $(RUN_TEST) $@ $* MODEL=$(BUILD)/verilator/bf/top/model.status \
+	@TEST_TIMEOUT=$(BF_CASE_TIMEOUT) $(RUN_TEST) $@ $* MODEL=$(BUILD)/verilator/bf/top/model.status \
 	  'GEN=$(call bf_case_gen,$*,$(basename $@))' \
 	  'SIM=$(BUILD)/verilator/bf/top/obj/Vtb_bf_top +dir=$(basename $@) $(VL_RUN)' \
 	  'CHECK=$(call bf_case_check,$*,$(basename $@))'
 
 $(BUILD)/tests/simulator/bf/case/%.result: $(BF_CASE_DIR)/%.json $(BUILD)/filelists/bf_top.f \
   $(BF_TB_DEPS) $(BF_MODEL_DEPS)
-	@$(RUN_TEST) $@ $* 'BUILD=$(call sim_build,$(BUILD)/filelists/bf_top.f,tb_bf_top)' \
+	@TEST_TIMEOUT=$(BF_CASE_TIMEOUT) $(RUN_TEST) $@ $* 'BUILD=$(call sim_build,$(BUILD)/filelists/bf_top.f,tb_bf_top)' \
 	  'GEN=$(call bf_case_gen,$*,$(basename $@))' \
 	  'SIM=$(call sim_run,$(BUILD)/filelists/bf_top.f,tb_bf_top,$(SEED),$(BF_TOP),+dir=$(basename $@))' \
 	  'CHECK=$(call bf_case_check,$*,$(basename $@))'
