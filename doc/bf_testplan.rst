@@ -72,6 +72,9 @@ Cases
    * - ``geom_record_ends``, ``geom_partial_group_20``, ``geom_window_short``
      - Windows that run off either end of the record, a partial group at ±20°, and a window one
        word too short with the overflow flag and the model's count
+   * - ``geom_far_lateral``
+     - Lines about 1,000 samples to one side at -20°, -10° and +15° with the tightest window that
+       has no overflow, so that the window start must be exact
    * - ``accuracy_targets``
      - Point targets and scatterers: envelope peaks within one sample and one line, and the RMS
        difference from the double-precision delay-and-sum within 1 % of the peak
@@ -86,6 +89,9 @@ Cases
    * - ``backpressure``
      - Stalls on every channel, 200-cycle read latency and slow write responses over several bands
        and angles
+   * - ``write_backpressure``
+     - Writes so slow (90 % stalls, 400-cycle responses) that both transpose buffers fill and the
+       sequencer must hold groups of the last angle until a buffer is free
 
 Every case runs in Verilator and in the simulator, except the full frames and the throughput case,
 which run in Verilator only, because the targets are measured there and each takes far longer than

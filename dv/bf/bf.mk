@@ -53,7 +53,10 @@ $(BUILD)/filelists/bf_top.f: FORCE
 # One Verilator model of the top serves every case. Its 128 lanes give some 100 MB of C++, which
 # takes over an hour to compile at the default optimization, so the model is compiled at -O1 and
 # its run-once code at -O0. Cycle counts do not depend on it.
-BF_VL_FLAGS = $(VL_FLAGS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+# Its C++ is split into small functions so that many compiler jobs share it.
+BF_VL_JOBS ?= 8
+BF_VL_FLAGS = $(VL_FLAGS) --build-jobs $(BF_VL_JOBS) --output-split-cfuncs 800 \
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 
 $(BUILD)/verilator/bf/top/model.status: $(BUILD)/filelists/bf_top.f $(BF_TB_DEPS)
 	@$(call vl_model,$(BF_VL_FLAGS),$<,tb_bf_top)
