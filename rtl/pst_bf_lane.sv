@@ -247,6 +247,12 @@ module pst_bf_lane #(
     return WORD_W'(index);
   endfunction
 
+  // Sample index of a Q6 delay, one bit wider than the shift leaves. The sign is copied by hand
+  // because Verilator filled the extra bit with 0 for a narrowing cast of a negative delay >>> 6.
+  function automatic logic signed [REL_W-1:0] sample_of(input logic signed [DELAY_W-1:0] delay);
+    return $signed({delay[DELAY_W-1], delay[DELAY_W-1:6]});
+  endfunction
+
   assign window_words = WORDS_W'(csr_unit_job.window[WINDOW_W-1:4]);
   assign word_top     = window_words - WORDS_W'(2);
 
@@ -389,7 +395,7 @@ module pst_bf_lane #(
       prep_delay_line_q <= prep_count_q[1:0];
     end
     if (prep_delay_valid_q) begin
-      prep_rel_q <= REL_W'(prep_delay_q >>> 6) - REL_W'(bank_window_q[bank_next]);
+      prep_rel_q <= sample_of(prep_delay_q) - REL_W'(bank_window_q[bank_next]);
       prep_rel_line_q <= prep_delay_line_q;
     end
     if (prep_rel_valid_q && bank_mask_q[bank_next][prep_rel_line_q]) begin
@@ -602,7 +608,7 @@ module pst_bf_lane #(
   always_ff @(posedge clk) begin
     if (stage_q[3].valid) begin
       for (int line = 0; line < LINES; line++) begin
-        rel_s4[line] <= REL_W'(delay_s3[line] >>> 6) - REL_W'(bank_window_q[stage_q[3].bank]);
+        rel_s4[line] <= sample_of(delay_s3[line]) - REL_W'(bank_window_q[stage_q[3].bank]);
         fraction_s4[line] <= delay_s3[line][5:2];
       end
     end
