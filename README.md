@@ -73,7 +73,7 @@ targets. The tools behind each step and their versions are in `tools/README.rst`
 | Largest peak NCC error against double precision | 1 LSB of Q1.15 | at most 2 LSB | `make test` (cases `accuracy`, `speckle_shifts`) |
 | Largest displacement error against a double-precision fit, peak NCC at least 0.3 | 0.00057 sample | at most 1/256 sample | `make test` (case `accuracy`) |
 | RMS axial error on speckle, shifts from -3 to +3 samples | 0.021 sample | at most 0.05 sample | `make test` (case `speckle_shifts`) |
-| Record latency from dispatch and dispatch gap, every point of every top-level case | largest 311 and 100 cycles | at most 1,024 and 4,096 cycles | `make test` |
+| Record latency from dispatch and dispatch gap, every point of every top-level case | largest 311 and 156 cycles | at most 1,024 and 4,096 cycles | `make test` |
 | Worst negative slack at the slow corner, 575 MHz, full size | -26.8 ps (total -0.54 ns) | 0 | `make synth` |
 | Worst slack from an input port and to an output port, full size | +205.1 ps (`apb_paddr`) and +879.1 ps (`axi_wstrb`) | 0 or more | `make synth` |
 | Worst slack by synthesis's estimate of the layout, full size | +6 ps | 0 or more | `make synth` |
@@ -87,11 +87,11 @@ targets. The tools behind each step and their versions are in `tools/README.rst`
 | Mutants, 29 drawn lines across the units | 28 killed, 1 proved equivalent by eqy (m23), none waived | every one killed or proved equivalent, at most 2 waived | `make mutants` |
 | Proofs at reduced sizes | band safety and progress by induction, array operand routing, PE stage enables, accumulation, drain and latencies unbounded for every sample value, read manager and write manager safety by induction, write manager job and take bounds, norm control latency and peak ready and record bounds | pass | `make formal` |
 
-The synthesis, layout and throughput rows, the proofs of the read and write managers and the
-mutants of the read and write managers, the registers and the peak unit were measured on the RTL
-with the AR output slice. The accuracy, coverage and other proof rows were measured before it, on
-RTL that the slice and the port changes did not touch, except that coverage now has the slice's
-lines to count and was not run again.
+The test, synthesis and layout rows, the proofs of the read and write managers and the mutants
+of the read and write managers, the registers and the peak unit were measured on the RTL with the
+AR output slice. The coverage and the other proof and mutant rows were measured before it, on RTL
+that the slice and the port changes did not touch, except that coverage now has the slice's lines
+to count and was not run again.
 
 ## Layout
 
@@ -123,9 +123,8 @@ behind these steps are described in `tools/README.rst`.
 
 Release 1.0 is not made. `make pnr` passes, but `make synth` still reports negative slack at the
 slow corner for the full-size design, so its timing sign-off at 575 MHz is open (first item below).
-The CI targets passed on the RTL before the AR output slice, and on this RTL a subset of the tests
-and the proofs of the changed units have been run again. The known issues hold no data corruption,
-no hang and no missing feature.
+On this RTL `make lint test elab` passes, and so do the proofs and mutants of the changed units. The
+known issues hold no data corruption, no hang and no missing feature.
 
 ## Known issues
 
