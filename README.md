@@ -83,15 +83,14 @@ targets. The tools behind each step and their versions are in `tools/README.rst`
 | Setup and hold slack at WC and BC, `pst_norm` and `pst_peak` alone, full size | setup at least 305.1 ps, hold at least 13.2 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
 | Routed and synthesized netlists proved equal to the RTL | reduced top (both), `pst_norm`, `pst_peak` | proved | `make pnr` (`pnr-equivalence`) |
 | Bit-exact case and reset from X on the reduced top's netlists | pass, synthesized and routed | pass | `make pnr` (`pnr-gate`) |
-| RTL line and branch coverage, with the exclusions of `dv/coverage_waivers.txt` | lines 3,181 of 3,199 (99.4 %), branches 6,583 of 6,638 (99.2 %), 57 cover points all hit | at least 90 % | `make coverage` |
+| RTL line and branch coverage, with the exclusions of `dv/coverage_waivers.txt` | lines 3,188 of 3,206 (99.4 %), branches 6,593 of 6,648 (99.2 %), 57 cover points all hit | at least 90 % | `make coverage` |
 | Mutants, 29 drawn lines across the units | 28 killed, 1 proved equivalent by eqy (m23), none waived | every one killed or proved equivalent, at most 2 waived | `make mutants` |
 | Proofs at reduced sizes | band safety and progress by induction, array operand routing, PE stage enables, accumulation, drain and latencies unbounded for every sample value, read manager and write manager safety by induction, write manager job and take bounds, norm control latency and peak ready and record bounds | pass | `make formal` |
 
-The test, synthesis and layout rows, the proofs of the read and write managers and the mutants
-of the read and write managers, the registers and the peak unit were measured on the RTL with the
-AR output slice. The coverage and the other proof and mutant rows were measured before it, on RTL
-that the slice and the port changes did not touch, except that coverage now has the slice's lines
-to count and was not run again.
+The test, synthesis, layout and coverage rows, the proofs of the read and write managers and the
+mutants of the read and write managers, the registers and the peak unit were measured on the RTL
+with the AR output slice. The other proof and mutant rows were measured before it, on RTL that the
+slice and the port changes did not touch.
 
 ## Layout
 
