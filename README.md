@@ -5,6 +5,11 @@ cardiac ultrasound system. It tracks 12,288 points per RF frame pair by normaliz
 cross-correlation of a 24-sample by 5-line kernel over a 31 by 7 search window, with a parabolic
 sub-sample fit on both axes, on two 7 by 31 correlator arrays at 575 MHz on ASAP7.
 
+The repository also holds its companion block, a plane-wave receive beamformer with coherent
+compounding (`pst_bf_top`) that writes the frames the tracker reads. Each block has its own top,
+registers, specification and tests, and they share only the generic FIFO, RAM wrapper and reset
+synchronizer. The beamformer is described in its own section below.
+
 ```
  APB ──> pst_csr ── job, start, abort ──> pst_rdma, pst_band, pst_wdma       irq <── pst_csr
            ^ done, errors, idle
@@ -52,17 +57,18 @@ targets. The tools behind each step and their versions are in `tools/README.rst`
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | Design, one module per file, file list `rtl/pst_top.f` |
+| `rtl/` | Design, one module per file, file lists `rtl/pst_top.f` and `rtl/pst_bf_top.f` |
 | `rtl/gen/` | Generator of the inverse square root table |
 | `dv/model/` | Python reference model, speckle generator, case generator and accuracy checks |
 | `dv/tb/`, `dv/checkers/` | Top-level testbench and bound checker modules |
 | `dv/unit/` | Unit testbenches |
-| `dv/tests/cases/` | Top-level test cases |
+| `dv/tests/cases/` | Top-level test cases, the beamformer's in `dv/tests/cases/bf/` |
+| `dv/bf/` | Beamformer testbench, unit testbenches and make rules |
 | `dv/gate/` | Netlist testbenches and our simulation models of the RAM macros |
-| `dv/mutants/` | Mutant table |
+| `dv/mutants/` | Mutant tables of both blocks |
 | `formal/` | Proofs at reduced sizes, and the equivalence proofs of mutants |
 | `syn/` | Timing constraints, layout settings and hooks |
-| `sw/` | C register header |
+| `sw/` | C register headers |
 
 ## Measured results
 
@@ -122,8 +128,10 @@ behind these steps are described in `tools/README.rst`.
 
 Release 1.0 is not made. `make pnr` passes, but `make synth` still reports negative slack at the
 slow corner for the full-size design, so its timing sign-off at 575 MHz is open (first item below).
-On this RTL `make lint test elab` passes, and so do the proofs and mutants of the changed units. The
-known issues hold no data corruption, no hang and no missing feature.
+On this RTL `bash .ci/run` was run on a clean clone. Lint, test, elab, coverage, formal and the
+tracker's mutants passed, and of the beamformer's mutants one row had followed the wrong one of
+two identical lines. After that row was corrected, the lane's mutants were run again and all were
+killed. The known issues hold no data corruption, no hang and no missing feature.
 
 ## Known issues
 
@@ -161,6 +169,8 @@ Each line gives the issue and its reason. Tests that fail but stay in the suite 
 - At the reduced size of the gate-level test every point is a lateral edge, so no record is valid
   and the threshold path is not exercised at gate level. The CONFIG register reads the full-size
   geometry there too, as the specification fixes it.
+- The tracker's mutant table has 29 rows. The line of m12 was replaced by the AR output slice, so
+  the row left the table, and no line has been drawn in its place yet.
 - Line coverage counts procedural lines only, because Verilator does not count continuous
   assignments, so the line figure overstates what was exercised.
 - Two cover points are excluded with their reason in `dv/coverage_waivers.txt`: read
@@ -173,3 +183,81 @@ Each line gives the issue and its reason. Tests that fail but stay in the suite 
   its neighbours 20 % of the cycle at its ports, and the port delays refer to an ideal clock. The
   unit-to-unit paths are timed only inside the reduced top. One router seed was run, and no DRC deck
   beyond the router's own check exists for ASAP7 here.
+
+## Beamformer
+
+The beamformer delays and sums the channel records of 128 elements into every pixel of a frame of
+up to 192 lines by 2,048 samples, for each of up to 8 plane-wave transmit angles, and adds the
+angles' images coherently. It reads channel data over its own AXI4 read port and writes the
+compounded frame over its own AXI4 write port, in the tracker's frame format.
+
+```
+ APB ──> pst_bf_csr ── job, start ──> pst_bf_seq ── band, angle, group ──> rdma, seed, lanes, sum
+ AXI AR/R <──> pst_bf_rdma ── window words ──> pst_bf_chbuf (2 halves x 16 RAMs of 256 x 256)
+                                                  │ one 16-sample word per lane request
+              pst_bf_seed ── next group's seeds ──> pst_bf_lane x 128 (4 lines, one depth a cycle)
+                                                  │ 4 x 128 weighted samples per cycle
+                                   pst_bf_sum (4 carry-save trees, band accumulator in 24 RAMs)
+                                                  │ last angle: rounded, saturated
+                                   pst_bf_wdma (4-line transpose) ──> AXI AW/W/B      irq <── csr
+```
+
+### Features
+
+- APB4 registers with geometry, an 8-entry angle table and a 32-entry weight table, a 4-entry job
+  queue whose entries hold a checked copy of all of them, a 4-entry completion queue with
+  overflow and saturation counts, status and a level interrupt (`sw/pst_bf_regs.h`)
+- AXI4 read manager with 40-bit addresses, bursts of up to 256 bytes on one ID, 16 outstanding,
+  no fetch outside the channel record, and registered AR slice; AXI4 write manager with aligned
+  256-byte bursts issued only when their data is held
+- Channel buffer of two halves of 16 single-port 256 x 256 RAMs (2 Mbit), loaded under the
+  compute of the other half, with time-slotted word reads for 8 lanes per RAM
+- Exact integer square roots for the receive distance: eight pipelined root units seed each group,
+  and each lane walks the exact rounded root from depth to depth
+- Delays rounded to 1/16 sample, linear interpolation, dynamic aperture with a 32-entry weight
+  table, four carry-save adder trees and 34-bit compound sums over the angles
+- Output rounding and saturation to 12 bits, window-overflow flag and count, read and write error
+  aborts and a software abort that leave the next job clean
+
+The ports, registers and arithmetic are specified bit-exactly in `doc/bf_interface.rst`. The design
+is explained in `doc/bf_architecture.rst`, the review of its plan in `doc/bf_design_review.rst` and
+the test plan in `doc/bf_testplan.rst`. `make lint test elab` covers the beamformer too. Its full
+frames and the throughput case run in Verilator only, because the targets are measured there.
+`make bf-synth` synthesizes it at the full size outside CI, and `make bf-mutants` runs its mutant
+table (`dv/mutants/bf_table.csv`) in CI. Its Verilator model is compiled at low optimization,
+because the C++ of 128 lanes takes over an hour at the default.
+
+### Measured results
+
+| Figure | Result | Target | Measured by |
+|---|---|---|---|
+| Cycles per compounded frame, throughput geometry (192 x 2,048, 128 elements, 5 angles), four frames, 200-cycle read latency, 25 % stalls | 499,873 (1,150 frames per second) | at most 821,000 | `make test` (case `throughput`) |
+| Lane utilization over the four frames | 98.3 % | at least 90 % | `make test` (case `throughput`) |
+| Output words equal to the model, every case that completes | all | all | `make test` |
+| Point target envelope peak against its position | within 0.53 line and 0.5 sample | within 1 line and 1 sample | `make test` (cases `full_one_angle`, `accuracy_targets`) |
+| RMS difference from the double-precision delay-and-sum | 0.048 % and 0.063 % of the frame's peak | at most 1 % | `make test` (cases `full_one_angle`, `accuracy_targets`) |
+| Worst negative slack at the slow corner, 575 MHz, full size | -221.6 ps (total -174.7 ns) | 0 | `make bf-synth` |
+| Worst slack by synthesis's estimate of the layout, full size | +12 ps | 0 or more | `make bf-synth` |
+| Cells and area of the full-size design | 3,257,326 cells, 616,158 um2 | | `make bf-synth` |
+| Inferred memory over 4,096 bits outside the RAM wrapper | none | none | `make bf-synth` |
+| Mutants, 30 drawn lines across the units | 27 killed, 1 proved equivalent by eqy (b01), 2 waived (b02, b19) | every one killed or proved equivalent, at most 2 waived | `make bf-mutants` |
+
+### Known issues
+
+- Timing at 575 MHz is not met in `make bf-synth`. The worst paths are inside the lanes: the
+  weighted product into the output register (-221.6 ps), the weight-index multiplier (-197.8 ps),
+  the first-word search of the next group (-197.0 ps) and the receive-distance walk, the block's
+  one loop that cannot be pipelined (-188.3 ps). Synthesis's estimate of the layout is met
+  (+12 ps). These paths are to be pipelined or split before layout, which has not been run.
+- The lanes are large. Each holds 3,675 flops (about 24,000 cells), so the 128 lanes are 3.1
+  million of the 3.3 million cells, and no area budget has been set against them.
+- No proofs, coverage measurement or layout have been run on the beamformer yet.
+- Two mutants are waived with their reasons in the table: b02, whose stage valid only gates data
+  loads that the seed unit samples at a fixed depth, and b19, whose extra wait never binds because
+  the next group's seeds take longer.
+- The counts of a job that ends in error or abort depend on when it stopped, so the tests check
+  them only against the whole job's counts.
+- No case covers addresses that wrap at 2^40, and no top-level case aims at same-cycle collisions
+  such as a push in the cycle a job starts or a completion posted while `COMPLETION` is read. The
+  registers unit was checked for them in a scratch testbench of its designer only.
+
