@@ -248,7 +248,9 @@ because the C++ of 128 lanes takes over an hour at the default.
   weighted product into the output register (-221.6 ps), the weight-index multiplier (-197.8 ps),
   the first-word search of the next group (-197.0 ps) and the receive-distance walk, the block's
   one loop that cannot be pipelined (-188.3 ps). Synthesis's estimate of the layout is met
-  (+12 ps). These paths are to be pipelined or split before layout, which has not been run.
+  (+12 ps). These paths are to be pipelined or split before layout, which has not been run. The
+  synthesis figures were measured before the lane's last two fixes (the prefetch take and the
+  sign of the sample index), which change a few gates of each lane, and were not run again.
 - The lanes are large. Each holds 3,675 flops (about 24,000 cells), so the 128 lanes are 3.1
   million of the 3.3 million cells, and no area budget has been set against them.
 - No proofs, coverage measurement or layout have been run on the beamformer yet.
