@@ -111,6 +111,9 @@ help:
 	@echo "formal    every formal/*/*.sby"
 	@echo "coverage  line and branch coverage of the test run in Verilator"
 	@echo "mutants   mutant runs of the units in UNITS=\"...\""
+	@echo "bf-synth  full-size synthesis of the beamformer at the ASAP7 slow corner"
+	@echo "bf-mutants  beamformer mutant runs of the units in BF_UNITS=\"...\""
+	@echo "bf-test   the beamformer's unit tests and cases only"
 	@echo "pnr       layout of the reduced top, pst_norm and pst_peak at both corners, with their checks"
 
 # Lint
@@ -142,14 +145,13 @@ elab-%:
 
 include dv/bf/bf.mk
 
+# The longest runs start first: the tracker's throughput case and the beamformer's full frames
 SPEED_RESULTS := $(if $(filter verilator,$(SIMS)),$(SPEED_CASES:%=$(BUILD)/tests/verilator/case/%.result))
-TEST_RESULTS := $(SPEED_RESULTS) $(filter-out $(SPEED_RESULTS) \
+BF_FIRST_RESULTS := $(if $(filter verilator,$(SIMS)),$(BF_VERILATOR_ONLY:%=$(BUILD)/tests/verilator/bf/case/%.result))
+TEST_RESULTS := $(SPEED_RESULTS) $(BF_FIRST_RESULTS) $(filter-out $(SPEED_RESULTS) \
   $(SPEED_CASES:%=$(BUILD)/tests/simulator/case/%.result),$(call test_results,$(SIMS)))
 
-# The longest runs start first: the tracker's throughput case and the beamformer's full frames
-BF_FIRST_RESULTS := $(if $(filter verilator,$(SIMS)),$(BF_VERILATOR_ONLY:%=$(BUILD)/tests/verilator/bf/case/%.result))
-
-test: $(SPEED_RESULTS) $(BF_FIRST_RESULTS) $(TEST_RESULTS) $(BF_TEST_RESULTS) | model-test
+test: $(TEST_RESULTS) $(BF_TEST_RESULTS) | model-test
 	@$(RUN_TEST) --summary $(KNOWN_ISSUES) $^
 
 # The reference models' own checks against hand-worked values
