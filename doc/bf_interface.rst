@@ -429,7 +429,11 @@ otherwise:
 * p_e is not zero, p_l is from 1 to 224 (3.5 samples), z_0 is at least 1,024 (16 samples) and F
   is at least 32 (1.0);
 * for every angle a below N, |sin θ_a| is at most 11,207 and cos θ_a is at least 30,792 (20° in
-  Q1.15).
+  Q1.15);
+* the job's channel records and its output frame lie below 2^40, that is
+  ``CH_BASE + (N - 1) × ANGLE_STRIDE + (E - 1) × CH_PITCH + 2R`` and
+  ``OUT_BASE + (L - 1) × OUT_PITCH + 2S`` are at most 2^40, computed without wrapping. A record
+  or a frame may end exactly at 2^40.
 
 A refused push completes with ``apb_pslverr`` high, leaves the queue unchanged and sets
 ``IRQ_STATUS.push_refused``. The table and geometry registers of angles at or above N are not
@@ -492,7 +496,8 @@ The record of element e (0 to E - 1) for angle a starts at byte address
 16-bit little-endian word at byte offset 2i. Bits 11:0 hold the sample in two's complement (-2,048
 to +2,047) and bits 15:12 are ignored. One 128-bit beat carries eight samples, sample 8w + p in bits
 16p + 15 down to 16p of beat w. A sample index i outside 0 to R - 1 reads as zero (s[i] = 0) and is
-never fetched. Address arithmetic is modulo 2^40.
+never fetched. Because of the push check, every address the block issues lies below 2^40 and
+no burst wraps.
 
 The output frame has L lines of S samples. Sample k of line l is written at byte address
 ``OUT_BASE + l × OUT_PITCH + 2k`` as a 16-bit word holding the 12-bit output sign-extended to 16
