@@ -90,6 +90,15 @@ package pst_bf_pkg;
   // Earliest start of an angle's first group after the previous angle's first group
   localparam int unsigned ANGLE_MIN_CYCLES = 32;
 
+  // Array distribution
+  // A group's register stage drives the lanes of two channel buffer RAMs, and its ready reduction
+  // returns one bit per group to the sequencer.
+  localparam int unsigned DIST_GROUP_LANES = 2 * LANES_PER_RAM;
+  localparam int unsigned DIST_LATENCY = 1;
+  localparam int unsigned READY_LATENCY = 1;
+  // Products reach the sum unit this many cycles after the sequencer's token
+  localparam int unsigned ARRAY_LATENCY = DIST_LATENCY + LANE_LATENCY;
+
   // Job status codes
   typedef enum logic [1:0] {
     STATUS_DONE        = 2'd0,

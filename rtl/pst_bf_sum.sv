@@ -1,7 +1,8 @@
 // Pixel sums, band accumulator and output rounding
 //
-// The sequencer's token is delayed by the lane latency to meet its products, and four carry-save
-// trees give the pixel sums P of a depth. The token's own flags then read A, add P to it, write
+// The sequencer's token is delayed by the lane latency to meet its products. Each group of lanes
+// gets the first compressor levels and overflow counts of its own, and four carry-save trees over
+// the groups' rows give the pixel sums P of a depth. The token's own flags then read A, add P to it, write
 // the result back or round and saturate it for the write manager, so every angle of a band passes
 // through the same pipeline. Overflow bits and saturated samples are counted for the completion.
 module pst_bf_sum
@@ -28,20 +29,26 @@ module pst_bf_sum
 );
 
 
+  // Lane groups
+  localparam int unsigned GROUP_LANES = (ELEMENTS < DIST_GROUP_LANES) ? ELEMENTS : DIST_GROUP_LANES;
+  localparam int unsigned GROUPS = (ELEMENTS + GROUP_LANES - 1) / GROUP_LANES;
+  localparam int unsigned GROUP_ROWS = (GROUP_LANES / 4 > 2) ? GROUP_LANES / 4 : 2;
+  localparam int unsigned CHUNK_BITS = 32;
+  localparam int unsigned GROUP_CHUNKS = (GROUP_LANES * GROUP_LINES + CHUNK_BITS - 1) / CHUNK_BITS;
+
   // Pipeline stages, counted from the token's arrival
-  localparam int unsigned TREE_STAGES = 3;
+  localparam int unsigned TREE_STAGES = 2;
   localparam int unsigned STAGE_PRODUCT = LANE_LATENCY;
-  localparam int unsigned STAGE_PIXEL = STAGE_PRODUCT + TREE_STAGES + 1;
+  localparam int unsigned STAGE_GROUP = STAGE_PRODUCT + 1;
+  localparam int unsigned STAGE_PIXEL = STAGE_GROUP + TREE_STAGES + 1;
   localparam int unsigned STAGE_READ = STAGE_PIXEL - 2;
   localparam int unsigned STAGE_SUM = STAGE_PIXEL + 1;
   localparam int unsigned STAGE_SHIFT = STAGE_SUM + 1;
   localparam int unsigned STAGE_OUT = STAGE_SHIFT + 1;
-  localparam int unsigned STAGE_OVERFLOW_CHUNK = STAGE_PRODUCT + 1;
   localparam int unsigned STAGE_OVERFLOW_TOTAL = STAGE_PRODUCT + 2;
 
   localparam int unsigned OVERFLOW_BITS = ELEMENTS * GROUP_LINES;
-  localparam int unsigned CHUNK_BITS = 32;
-  localparam int unsigned CHUNKS = (OVERFLOW_BITS + CHUNK_BITS - 1) / CHUNK_BITS;
+  localparam int unsigned CHUNKS = GROUPS * GROUP_CHUNKS;
   localparam int unsigned CHUNK_COUNT_W = $clog2(CHUNK_BITS + 1);
   localparam int unsigned OVERFLOW_TOTAL_W = $clog2(OVERFLOW_BITS + 1);
   localparam int unsigned SATURATED_W = $clog2(GROUP_LINES + 1);
@@ -82,25 +89,44 @@ module pst_bf_sum
     end
   end
 
-  // Adder trees
+  // Group stages
+  logic [GROUPS-1:0][GROUP_LINES-1:0][GROUP_ROWS-1:0][PIXEL_SUM_W-1:0] group_rows_q;
+  logic [GROUPS-1:0][GROUP_CHUNKS-1:0][CHUNK_COUNT_W-1:0]              group_overflow_q;
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    pst_bf_sum_group #(
+        .LANES     (GROUP_LANES),
+        .WIDTH     (PIXEL_SUM_W),
+        .CHUNK_BITS(CHUNK_BITS)
+    ) u_group (
+        .clk                     (clk),
+        .sum_group_enable        (token_valid_q[STAGE_PRODUCT]),
+        .sum_group_product       (lane_sum_product[group*GROUP_LANES+:GROUP_LANES]),
+        .sum_group_overflow      (lane_sum_overflow[group*GROUP_LANES+:GROUP_LANES]),
+        .group_sum_rows          (group_rows_q[group]),
+        .group_sum_overflow_count(group_overflow_q[group])
+    );
+  end
+
+  // Adder trees over the groups' rows
   logic [GROUP_LINES-1:0][PIXEL_SUM_W-1:0] pixel_q;
 
   for (genvar line = 0; line < GROUP_LINES; line++) begin : g_tree
-    logic [ELEMENTS-1:0][PRODUCT_W-1:0] products;
+    logic [GROUPS*GROUP_ROWS-1:0][PIXEL_SUM_W-1:0] rows;
 
-    for (genvar element = 0; element < ELEMENTS; element++) begin : g_element
-      assign products[element] = lane_sum_product[element][line];
+    for (genvar group = 0; group < GROUPS; group++) begin : g_group_rows
+      assign rows[group*GROUP_ROWS+:GROUP_ROWS] = group_rows_q[group][line];
     end
 
     pst_bf_sum_tree #(
-        .INPUTS (ELEMENTS),
-        .INPUT_W(PRODUCT_W),
+        .INPUTS (GROUPS * GROUP_ROWS),
+        .INPUT_W(PIXEL_SUM_W),
         .WIDTH  (PIXEL_SUM_W),
         .STAGES (TREE_STAGES)
     ) u_tree (
         .clk             (clk),
-        .sum_tree_enable (token_valid_q[STAGE_PIXEL-1:STAGE_PRODUCT]),
-        .sum_tree_product(products),
+        .sum_tree_enable (token_valid_q[STAGE_PIXEL-1:STAGE_GROUP]),
+        .sum_tree_product(rows),
         .tree_sum_pixel  (pixel_q[line])
     );
   end
@@ -239,31 +265,20 @@ module pst_bf_sum
   end
 
   // Overflow count
-  logic [CHUNKS*CHUNK_BITS-1:0]                    overflow_bits;
-  logic [           CHUNKS-1:0][CHUNK_COUNT_W-1:0] overflow_chunk;
-  logic [           CHUNKS-1:0][CHUNK_COUNT_W-1:0] overflow_chunk_q;
-  logic [ OVERFLOW_TOTAL_W-1:0]                    overflow_total;
-  logic [ OVERFLOW_TOTAL_W-1:0]                    overflow_total_q;
+  logic [          CHUNKS-1:0][CHUNK_COUNT_W-1:0] overflow_chunks;
+  logic [OVERFLOW_TOTAL_W-1:0]                    overflow_total;
+  logic [OVERFLOW_TOTAL_W-1:0]                    overflow_total_q;
 
-  assign overflow_bits = (CHUNKS * CHUNK_BITS)'(lane_sum_overflow);
+  assign overflow_chunks = group_overflow_q;
 
   always_comb begin
-    for (int chunk = 0; chunk < CHUNKS; chunk++) begin
-      overflow_chunk[chunk] = '0;
-      for (int bit_index = 0; bit_index < CHUNK_BITS; bit_index++) begin
-        overflow_chunk[chunk] += CHUNK_COUNT_W'(overflow_bits[chunk*CHUNK_BITS+bit_index]);
-      end
-    end
     overflow_total = '0;
     for (int chunk = 0; chunk < CHUNKS; chunk++) begin
-      overflow_total += OVERFLOW_TOTAL_W'(overflow_chunk_q[chunk]);
+      overflow_total += OVERFLOW_TOTAL_W'(overflow_chunks[chunk]);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (token_valid_q[STAGE_OVERFLOW_CHUNK-1]) begin
-      overflow_chunk_q <= overflow_chunk;
-    end
     if (token_valid_q[STAGE_OVERFLOW_TOTAL-1]) begin
       overflow_total_q <= overflow_total;
     end

@@ -18,6 +18,7 @@ rtl/pst_bf_seed_offset.sv
 rtl/pst_bf_seed.sv
 rtl/pst_bf_lane_walk.sv
 rtl/pst_bf_lane.sv
+rtl/pst_bf_sum_group.sv
 rtl/pst_bf_sum_tree.sv
 rtl/pst_bf_sum_acc.sv
 rtl/pst_bf_sum.sv
