@@ -19,7 +19,10 @@ module pst_bf_seq
     parameter int unsigned ELEMENTS     = pst_bf_pkg::ELEMENTS,
     parameter int unsigned BAND_SAMPLES = pst_bf_pkg::BAND_SAMPLES,
     parameter int unsigned MAX_LINES    = pst_bf_pkg::MAX_LINES,
-    parameter int unsigned MAX_SAMPLES  = pst_bf_pkg::MAX_SAMPLES
+    parameter int unsigned MAX_SAMPLES  = pst_bf_pkg::MAX_SAMPLES,
+    localparam int unsigned DIST_LANES =
+        (ELEMENTS < pst_bf_pkg::DIST_GROUP_LANES) ? ELEMENTS : pst_bf_pkg::DIST_GROUP_LANES,
+    localparam int unsigned DIST_GROUPS = (ELEMENTS + DIST_LANES - 1) / DIST_LANES
 ) (
     input logic clk,
     input logic rst_n,
@@ -52,12 +55,12 @@ module pst_bf_seq
     input  bf_setup_t seed_seq_setup,
 
     // Lanes and sum
-    output logic                          seq_lane_next_valid,
-    output bf_lane_group_t                seq_lane_next,
-    input  logic           [ELEMENTS-1:0] lane_seq_ready,
-    output bf_token_t                     seq_lane_token,
-    output bf_sum_token_t                 seq_sum_token,
-    input  logic                          sum_seq_idle,
+    output logic                             seq_lane_next_valid,
+    output bf_lane_group_t                   seq_lane_next,
+    input  logic           [DIST_GROUPS-1:0] dist_seq_ready,
+    output bf_token_t                        seq_lane_token,
+    output bf_sum_token_t                    seq_sum_token,
+    input  logic                             sum_seq_idle,
 
     // Write side
     input logic wdma_seq_credit,
@@ -74,13 +77,11 @@ module pst_bf_seq
   localparam int unsigned TOP_DEPTH_W = Z0_W + 2;
   localparam int unsigned X_LAST_W = X0_W + 2;
   localparam int unsigned SPAN_W = LINES_W + LINE_PITCH_W;
-  localparam int unsigned QUIET_CYCLES = 16;
+  localparam int unsigned QUIET_CYCLES = 16 + DIST_LATENCY;
   localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES + 1);
   localparam int unsigned IDLE_HOLD = 4;
   localparam int unsigned IDLE_W = $clog2(IDLE_HOLD + 1);
-  localparam int unsigned READY_CHUNK = 16;
-  localparam int unsigned READY_CHUNKS = (ELEMENTS + READY_CHUNK - 1) / READY_CHUNK;
-  localparam int unsigned READY_GUARD = 8;
+  localparam int unsigned READY_GUARD = DIST_LATENCY + READY_LATENCY + 7;
   localparam int unsigned GUARD_W = $clog2(READY_GUARD + 1);
   localparam int unsigned ANGLE_WAIT_W = $clog2(ANGLE_MIN_CYCLES);
   localparam int unsigned CREDITS = 2;
@@ -170,9 +171,7 @@ module pst_bf_seq
   bf_lane_group_t                                    seq_lane_next_q;
 
   // Group start
-  logic           [      ELEMENTS-1:0]               lane_ready_q;
-  logic           [  READY_CHUNKS-1:0]               ready_chunk;
-  logic           [  READY_CHUNKS-1:0]               ready_chunk_q;
+  logic           [   DIST_GROUPS-1:0]               ready_group_q;
   logic                                              ready_all_q;
   logic           [       GUARD_W-1:0]               ready_guard_q;
   logic           [      CREDIT_W-1:0]               credit_q;
@@ -513,27 +512,21 @@ module pst_bf_seq
   end
 
   // Lane ready reduction
-  always_comb begin
-    ready_chunk = '1;
-    for (int lane = 0; lane < ELEMENTS; lane++) begin
-      ready_chunk[lane/READY_CHUNK] = ready_chunk[lane/READY_CHUNK] && lane_ready_q[lane];
-    end
-  end
-
+  // Each group has ANDed its lanes already. Its bit crosses the array into a flop of its own.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_ready_q  <= '0;
-      ready_chunk_q <= '0;
+      ready_group_q <= '0;
       ready_all_q   <= 1'b0;
     end else begin
-      lane_ready_q  <= lane_seq_ready;
-      ready_chunk_q <= ready_chunk;
-      ready_all_q   <= &ready_chunk_q;
+      ready_group_q <= dist_seq_ready;
+      ready_all_q   <= &ready_group_q;
     end
   end
 
-  // The reduction still shows the ready of the group just started for a few cycles, so it is not
-  // looked at until the lanes have dropped it.
+  // The reduction still shows the ready of the group just started, or of the previous job, for a
+  // few cycles. The lanes see the start DIST_LATENCY + 1 cycles after start_q and drop their ready
+  // a cycle later, and the reduction takes READY_LATENCY + 2 more, so the guard covers that and
+  // keeps four cycles of margin.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_guard_q <= '0;

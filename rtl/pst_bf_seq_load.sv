@@ -36,7 +36,7 @@ module pst_bf_seq_load
     output logic signed [1:0][INDEX_W-1:0] half_window
 );
 
-  localparam int unsigned HALF_RELEASE = 16;
+  localparam int unsigned HALF_RELEASE = 16 + DIST_LATENCY;
   localparam int unsigned RELEASE_W = $clog2(HALF_RELEASE);
   localparam logic [TOP_DEPTH_W-1:0] BAND_DEPTH_STEP = TOP_DEPTH_W'(32 * BAND_SAMPLES);
 
@@ -162,8 +162,9 @@ module pst_bf_seq_load
   end
 
   // Channel buffer halves
-  // A half is released HALF_RELEASE cycles after the last token of its last group, which covers a
-  // lane word request waiting for its slot and the read latency, so the fill never meets a read.
+  // A half is released HALF_RELEASE cycles after the last token of its last group, which covers the
+  // distribution stage, a lane word request waiting for its slot and the read latency, so the fill
+  // never meets a read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_half_q <= 1'b0;

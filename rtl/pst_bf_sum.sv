@@ -1,6 +1,6 @@
 // Pixel sums, band accumulator and output rounding
 //
-// The sequencer's token is delayed by the lane latency to meet its products. Each group of lanes
+// The sequencer's token is delayed by the array latency to meet its products. Each group of lanes
 // gets the first compressor levels and overflow counts of its own, and four carry-save trees over
 // the groups' rows give the pixel sums P of a depth. The token's own flags then read A, add P to it, write
 // the result back or round and saturate it for the write manager, so every angle of a band passes
@@ -38,7 +38,7 @@ module pst_bf_sum
 
   // Pipeline stages, counted from the token's arrival
   localparam int unsigned TREE_STAGES = 2;
-  localparam int unsigned STAGE_PRODUCT = LANE_LATENCY;
+  localparam int unsigned STAGE_PRODUCT = ARRAY_LATENCY;
   localparam int unsigned STAGE_GROUP = STAGE_PRODUCT + 1;
   localparam int unsigned STAGE_PIXEL = STAGE_GROUP + TREE_STAGES + 1;
   localparam int unsigned STAGE_READ = STAGE_PIXEL - 2;

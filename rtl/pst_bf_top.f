@@ -16,6 +16,7 @@ rtl/pst_bf_seed_root.sv
 rtl/pst_bf_seed_recip.sv
 rtl/pst_bf_seed_offset.sv
 rtl/pst_bf_seed.sv
+rtl/pst_bf_dist.sv
 rtl/pst_bf_lane_walk.sv
 rtl/pst_bf_lane.sv
 rtl/pst_bf_sum_group.sv

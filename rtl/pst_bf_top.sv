@@ -3,8 +3,9 @@
 // Jobs queued over APB run one at a time under pst_bf_seq, which walks the bands, angles and
 // groups of a frame. pst_bf_rdma loads each band and angle's channel window into one half of
 // pst_bf_chbuf while the lanes read the other half, pst_bf_seed prepares the next group, and every
-// lane delays, interpolates and weights its element for four lines. pst_bf_sum adds the lanes and
-// compounds the angles, and pst_bf_wdma writes the frame of the last angle over AXI.
+// lane delays, interpolates and weights its element for four lines. The lanes are fed in groups of
+// 16 through registered pst_bf_dist stages. pst_bf_sum adds the lanes and compounds the angles,
+// and pst_bf_wdma writes the frame of the last angle over AXI.
 module pst_bf_top #(
     parameter int unsigned ELEMENTS = pst_bf_pkg::ELEMENTS,
     parameter int unsigned BAND_SAMPLES = pst_bf_pkg::BAND_SAMPLES,
@@ -13,7 +14,10 @@ module pst_bf_top #(
     parameter int unsigned MAX_SAMPLES = pst_bf_pkg::MAX_SAMPLES,
     localparam int unsigned CHBUF_RAMS  =
         (ELEMENTS / pst_bf_pkg::LANES_PER_RAM > 1) ? ELEMENTS / pst_bf_pkg::LANES_PER_RAM : 1,
-    localparam int unsigned ELEMENT_W = (ELEMENTS > 1) ? $clog2(ELEMENTS) : 1
+    localparam int unsigned ELEMENT_W = (ELEMENTS > 1) ? $clog2(ELEMENTS) : 1,
+    localparam int unsigned DIST_LANES =
+        (ELEMENTS < pst_bf_pkg::DIST_GROUP_LANES) ? ELEMENTS : pst_bf_pkg::DIST_GROUP_LANES,
+    localparam int unsigned DIST_GROUPS = (ELEMENTS + DIST_LANES - 1) / DIST_LANES
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -114,7 +118,8 @@ module pst_bf_top #(
   // Lanes
   logic                                                              seq_lane_next_valid;
   bf_lane_group_t                                                    seq_lane_next;
-  logic           [   ELEMENTS-1:0]                                  lane_seq_ready;
+  logic           [   ELEMENTS-1:0]                                  lane_dist_ready;
+  logic           [DIST_GROUPS-1:0]                                  dist_seq_ready;
   bf_token_t                                                         seq_lane_token;
   logic           [   ELEMENTS-1:0]                                  lane_chbuf_req_valid;
   logic           [   ELEMENTS-1:0]                                  lane_chbuf_req_half;
@@ -191,7 +196,7 @@ module pst_bf_top #(
       .seed_seq_setup      (seed_seq_setup),
       .seq_lane_next_valid (seq_lane_next_valid),
       .seq_lane_next       (seq_lane_next),
-      .lane_seq_ready      (lane_seq_ready),
+      .dist_seq_ready      (dist_seq_ready),
       .seq_lane_token      (seq_lane_token),
       .seq_sum_token       (seq_sum_token),
       .sum_seq_idle        (sum_seq_idle),
@@ -270,33 +275,74 @@ module pst_bf_top #(
       .seed_seq_setup        (seed_seq_setup)
   );
 
-  // One lane per element, sharing the read data of its channel buffer RAM
-  for (genvar element = 0; element < ELEMENTS; element++) begin : g_lane
-    pst_bf_lane #(
-        .ELEMENT     (element),
-        .ELEMENTS    (ELEMENTS),
-        .WINDOW_WORDS(WINDOW_WORDS)
-    ) u_lane (
+  // Lane groups: registered distribution and ready reduction
+  for (genvar group = 0; group < DIST_GROUPS; group++) begin : g_group
+    bf_job_t                          dist_lane_job;
+    logic                             dist_lane_start;
+    logic                             dist_lane_seed_valid;
+    logic           [  ELEMENT_W-1:0] dist_lane_seed_element;
+    bf_seed_t       [GROUP_LINES-1:0] dist_lane_seed;
+    logic                             dist_lane_next_valid;
+    bf_lane_group_t                   dist_lane_next;
+    bf_token_t                        dist_lane_token;
+
+    pst_bf_dist #(
+        .GROUP   (group),
+        .ELEMENTS(ELEMENTS),
+        .LANES   (DIST_LANES)
+    ) u_dist (
         .clk                   (clk),
         .rst_n                 (rst_sync_n),
         .csr_unit_job          (csr_unit_job),
         .csr_unit_start        (csr_unit_start),
+        .dist_lane_job         (dist_lane_job),
+        .dist_lane_start       (dist_lane_start),
         .seed_lane_seed_valid  (seed_lane_seed_valid),
         .seed_lane_seed_element(seed_lane_seed_element),
         .seed_lane_seed        (seed_lane_seed),
+        .dist_lane_seed_valid  (dist_lane_seed_valid),
+        .dist_lane_seed_element(dist_lane_seed_element),
+        .dist_lane_seed        (dist_lane_seed),
         .seq_lane_next_valid   (seq_lane_next_valid),
         .seq_lane_next         (seq_lane_next),
-        .lane_seq_ready        (lane_seq_ready[element]),
         .seq_lane_token        (seq_lane_token),
-        .lane_chbuf_req_valid  (lane_chbuf_req_valid[element]),
-        .lane_chbuf_req_half   (lane_chbuf_req_half[element]),
-        .lane_chbuf_req_word   (lane_chbuf_req_word[element]),
-        .chbuf_lane_req_ready  (chbuf_lane_req_ready[element]),
-        .chbuf_lane_rsp_valid  (chbuf_lane_rsp_valid[element]),
-        .chbuf_lane_rsp_data   (chbuf_lane_rsp_data[element/LANES_PER_RAM]),
-        .lane_sum_product      (lane_sum_product[element]),
-        .lane_sum_overflow     (lane_sum_overflow[element])
+        .dist_lane_next_valid  (dist_lane_next_valid),
+        .dist_lane_next        (dist_lane_next),
+        .dist_lane_token       (dist_lane_token),
+        .lane_dist_ready       (lane_dist_ready[group*DIST_LANES+:DIST_LANES]),
+        .dist_seq_ready        (dist_seq_ready[group])
     );
+
+    // One lane per element, sharing the read data of its channel buffer RAM
+    for (genvar offset = 0; offset < DIST_LANES; offset++) begin : g_lane
+      localparam int unsigned ELEMENT = group * DIST_LANES + offset;
+
+      pst_bf_lane #(
+          .ELEMENT     (ELEMENT),
+          .ELEMENTS    (ELEMENTS),
+          .WINDOW_WORDS(WINDOW_WORDS)
+      ) u_lane (
+          .clk                   (clk),
+          .rst_n                 (rst_sync_n),
+          .csr_unit_job          (dist_lane_job),
+          .csr_unit_start        (dist_lane_start),
+          .seed_lane_seed_valid  (dist_lane_seed_valid),
+          .seed_lane_seed_element(dist_lane_seed_element),
+          .seed_lane_seed        (dist_lane_seed),
+          .seq_lane_next_valid   (dist_lane_next_valid),
+          .seq_lane_next         (dist_lane_next),
+          .lane_seq_ready        (lane_dist_ready[ELEMENT]),
+          .seq_lane_token        (dist_lane_token),
+          .lane_chbuf_req_valid  (lane_chbuf_req_valid[ELEMENT]),
+          .lane_chbuf_req_half   (lane_chbuf_req_half[ELEMENT]),
+          .lane_chbuf_req_word   (lane_chbuf_req_word[ELEMENT]),
+          .chbuf_lane_req_ready  (chbuf_lane_req_ready[ELEMENT]),
+          .chbuf_lane_rsp_valid  (chbuf_lane_rsp_valid[ELEMENT]),
+          .chbuf_lane_rsp_data   (chbuf_lane_rsp_data[ELEMENT/LANES_PER_RAM]),
+          .lane_sum_product      (lane_sum_product[ELEMENT]),
+          .lane_sum_overflow     (lane_sum_overflow[ELEMENT])
+      );
+    end
   end
 
   pst_bf_sum #(

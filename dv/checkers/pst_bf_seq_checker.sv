@@ -32,8 +32,9 @@ module pst_bf_seq_checker
     input logic      wdma_seq_idle
 );
 
-  localparam int unsigned HALF_RELEASE = 16;
-  localparam int unsigned QUIET_CYCLES = 16;
+  // Both carry the lanes' distribution stage
+  localparam int unsigned HALF_RELEASE = 16 + DIST_LATENCY;
+  localparam int unsigned QUIET_CYCLES = 16 + DIST_LATENCY;
 
   logic [31:0]       cycle_q;
   logic              in_group_q;

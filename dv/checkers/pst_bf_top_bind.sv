@@ -1,4 +1,4 @@
-// Port checker of pst_bf_top
+// Checker bindings of pst_bf_top, its sequencer probe and its lane groups
 bind pst_bf_top pst_bf_top_checker u_pst_bf_top_checker (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -54,4 +54,32 @@ bind pst_bf_seq pst_bf_seq_probe #(
     .rst_n         (rst_n),
     .seq_lane_token(seq_lane_token),
     .seq_csr_done  (seq_csr_done)
+);
+
+// Distribution stages of the lane groups
+bind pst_bf_dist pst_bf_top_dist_checker #(
+    .GROUP   (GROUP),
+    .ELEMENTS(ELEMENTS),
+    .LANES   (LANES)
+) u_pst_bf_top_dist_checker (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .csr_unit_job          (csr_unit_job),
+    .dist_lane_job         (dist_lane_job),
+    .csr_unit_start        (csr_unit_start),
+    .dist_lane_start       (dist_lane_start),
+    .seed_lane_seed_valid  (seed_lane_seed_valid),
+    .seed_lane_seed_element(seed_lane_seed_element),
+    .seed_lane_seed        (seed_lane_seed),
+    .dist_lane_seed_valid  (dist_lane_seed_valid),
+    .dist_lane_seed_element(dist_lane_seed_element),
+    .dist_lane_seed        (dist_lane_seed),
+    .seq_lane_next_valid   (seq_lane_next_valid),
+    .seq_lane_next         (seq_lane_next),
+    .seq_lane_token        (seq_lane_token),
+    .dist_lane_next_valid  (dist_lane_next_valid),
+    .dist_lane_next        (dist_lane_next),
+    .dist_lane_token       (dist_lane_token),
+    .lane_dist_ready       (lane_dist_ready),
+    .dist_seq_ready        (dist_seq_ready)
 );

@@ -98,9 +98,9 @@ module tb_sum #(
   longint          outputs_seen;
   bf_sum_token_t   schedule        [           $];
   job_t            jobs            [           $];
-  products_t       product_pipe    [LANE_LATENCY];
-  overflow_t       overflow_pipe   [LANE_LATENCY];
-  logic            pipe_valid      [LANE_LATENCY];
+  products_t       product_pipe    [ARRAY_LATENCY];
+  overflow_t       overflow_pipe   [ARRAY_LATENCY];
+  logic            pipe_valid      [ARRAY_LATENCY];
 
   task automatic fail(input string message);
     failures++;
@@ -155,20 +155,20 @@ module tb_sum #(
     endcase
   endfunction
 
-  // One cycle: present a token (or none), its products LANE_LATENCY cycles later
+  // One cycle: present a token (or none), its products ARRAY_LATENCY cycles later
   task automatic drive(input bf_sum_token_t next_token, input products_t next_products,
                        input overflow_t next_overflow);
     @(posedge clk);
     token <= next_token;
-    if (pipe_valid[LANE_LATENCY-1]) begin
-      products <= product_pipe[LANE_LATENCY-1];
-      overflow <= overflow_pipe[LANE_LATENCY-1];
+    if (pipe_valid[ARRAY_LATENCY-1]) begin
+      products <= product_pipe[ARRAY_LATENCY-1];
+      overflow <= overflow_pipe[ARRAY_LATENCY-1];
     end else begin
       // Junk between tokens, which the unit must ignore
       products <= junk_products();
       overflow <= overflow_t'(junk_products());
     end
-    for (int stage = LANE_LATENCY - 1; stage > 0; stage--) begin
+    for (int stage = ARRAY_LATENCY - 1; stage > 0; stage--) begin
       product_pipe[stage]  = product_pipe[stage-1];
       overflow_pipe[stage] = overflow_pipe[stage-1];
       pipe_valid[stage]    = pipe_valid[stage-1];
@@ -451,7 +451,7 @@ module tb_sum #(
     token        = '0;
     products     = '0;
     overflow     = '0;
-    for (int stage = 0; stage < LANE_LATENCY; stage++) begin
+    for (int stage = 0; stage < ARRAY_LATENCY; stage++) begin
       pipe_valid[stage] = 1'b0;
     end
     repeat (4) @(posedge clk);
