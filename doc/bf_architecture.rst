@@ -72,9 +72,36 @@ band by band keeps the compound sums of only one band on chip (192 lines by 256 
 The sequencer drives the whole array with one token per depth. The token carries the transmit
 delay of each of the four lines (a running sum of 32 cos θ at 2^-21 sample, rounded per cycle),
 the growth of the squared receive distance to the next depth, and the reciprocal of the next
-16-sample segment. All 128 lanes see the same token, and the sum unit gets a matching token that
-tells it the line mask, the depth and the accumulator mode. Lane products come back exactly
-``LANE_LATENCY`` cycles after their token, so the sum unit only delays its token by that much.
+16-sample segment. All 128 lanes see the same token one distribution stage later (see Array
+distribution), and the sum unit gets a matching token that tells it the line mask, the depth and
+the accumulator mode. Lane products come back exactly ``ARRAY_LATENCY`` = ``DIST_LATENCY`` +
+``LANE_LATENCY`` cycles after the sequencer's token, so the sum unit only delays its token by that
+much.
+
+Array distribution
+------------------
+
+The lanes are placed in groups of ``DIST_GROUP_LANES`` = 16, the lanes of two channel buffer
+RAMs, and each group has a ``pst_bf_dist`` stage of its own. It registers the token, the next
+group's descriptor, the seeds of its own elements, the start pulse and a copy of the job fields
+that the lanes read (the window length and the weight table). A net that leaves a single flop
+therefore reaches only the eight group stages across the array, and each group stage drives its 16
+lanes nearby. Everything goes through the same stage, so the lanes see the start, the seeds, the
+descriptor and the tokens in the same order and spacing as before, ``DIST_LATENCY`` = 1 cycle
+later. A reduced build of 4, 8 or 16 elements has one group.
+
+The ready bits come back the same way. Each group stage ANDs its lanes' ``lane_seq_ready`` into
+one registered bit (``READY_LATENCY`` = 1), and the sequencer registers the eight bits before it
+ANDs them. A lane drops its ready when it sees the first token of the new group, and the
+reduction shows that drop ``DIST_LATENCY`` + ``READY_LATENCY`` + 4 cycles after the start, so the
+sequencer ignores the reduction for ``DIST_LATENCY`` + ``READY_LATENCY`` + 7 cycles after every
+group start and job start. The old ready of a lane can then never start the next group. A group
+start costs no extra cycle, because the lanes are ready long before the running group ends.
+
+The half release and the quiet time before a completion are 16 + ``DIST_LATENCY`` cycles after
+the last token, since the lanes' last word requests come that much later too. The angle spacing
+is unchanged. Both the accumulator read and its write sit at fixed stages of the sum unit's own
+token pipeline, so their distance does not depend on the array latency.
 
 Channel buffer
 --------------
@@ -146,6 +173,13 @@ bits do not fit in one 1.74 ns cycle at the slow corner, so the trees stay in ca
 about two 4:2 compressor levels per stage and end in one 31-bit carry-propagate add in a stage of
 its own.
 
+The first stage belongs to the lane groups. A ``pst_bf_sum_group`` per group of 16 lanes reduces
+each line's 16 products by two compressor levels to 4 rows and counts the group's overflow bits,
+and it registers both next to its lanes. Only these 32 rows per line cross the array into
+``pst_bf_sum_tree``, which takes two more stages of two levels each (the last with the chunk adds)
+and the final select. The pixel sums therefore still come 4 cycles after the products, as before
+the split.
+
 The band accumulator holds A for 192 lines by 256 samples, 34 bits each, in 24 single-port
 2,048 x 39 RAM macros. They are banked by line of the group and by depth parity, 8 banks of 3
 macros, so a cycle's reads (one depth parity) never meet the writes of pixels read an odd number of
@@ -187,7 +221,7 @@ reason.
      - 491,520
    * - Job start and first window load
      - about 8,500
-   * - Last band through the trees, the accumulator and the last write response
+   * - Last band through the distribution, the trees, the accumulator and the last write response
      - about 1,000
    * - Group changes, with seeds and first words ready ahead
      - 0

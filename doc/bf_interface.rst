@@ -695,20 +695,31 @@ transfer takes place in a cycle where both are high. Signals are named source_de
      - No group command in progress
    * - ``seed_lane_seed_valid``, ``seed_lane_seed_element``, ``seed_lane_seed``
        (``bf_seed_t`` per line)
-     - seed, lane
+     - seed, dist
      - Seeds of one element for the next group, one element per cycle at most
    * - ``seed_seq_setup_valid``, ``seed_seq_setup`` (``bf_setup_t``)
      - seed, seq
      - One-cycle pulse with the next group's transmit accumulators at its first depth, the
        per-cycle transmit step (32 × COS_a) and the reciprocals of its band's segments
    * - ``seq_lane_next_valid``, ``seq_lane_next`` (``bf_lane_group_t``)
-     - seq, lane
+     - seq, dist
      - The next group, valid once its half is loaded and its setup is known
-   * - ``lane_seq_ready``
-     - lane, seq
+   * - ``dist_lane_job``, ``dist_lane_start``, ``dist_lane_seed_valid``,
+       ``dist_lane_seed_element``, ``dist_lane_seed``, ``dist_lane_next_valid``,
+       ``dist_lane_next``, ``dist_lane_token``
+     - dist, lane
+     - One copy per group of 16 lanes of ``csr_unit_job`` (window length and weight table only),
+       ``csr_unit_start``, the seeds of the group's elements, the next group and the token, each
+       exactly ``DIST_LATENCY`` cycles after the original. The lanes take them on their
+       ``csr_unit_*``, ``seed_lane_*`` and ``seq_lane_*`` ports.
+   * - ``lane_seq_ready`` (``lane_dist_ready`` in ``pst_bf_top``)
+     - lane, dist
      - One per lane: the next group's seeds and its first three words are held
+   * - ``dist_seq_ready``
+     - dist, seq
+     - One per group: the AND of its lanes' ready bits, ``READY_LATENCY`` cycles later
    * - ``seq_lane_token`` (``bf_token_t``)
-     - seq, lane
+     - seq, dist
      - One depth of the running group per valid cycle, ``first`` on the group's first depth and
        ``last`` on its last. ``tx`` is TX of each line, ``t_step`` = 256 × ZK_k + 4,096 is the
        growth of RT to the next depth, and ``recip_next`` is RZ of the segment after the token's
@@ -727,7 +738,8 @@ transfer takes place in a cycle where both are high. Signals are named source_de
        is shared by the lanes of one RAM.
    * - ``lane_sum_product``, ``lane_sum_overflow``
      - lane, sum
-     - v × wt and the overflow bit per line, exactly ``LANE_LATENCY`` cycles after the token
+     - v × wt and the overflow bit per line, exactly ``LANE_LATENCY`` cycles after the lane's
+       token, which is ``ARRAY_LATENCY`` cycles after ``seq_sum_token``
    * - ``sum_wdma_out`` (``bf_out_t``)
      - sum, wdma
      - Four output samples of one depth of a group in the last angle
