@@ -28,12 +28,12 @@ module pst_bf_dist
     output logic    dist_lane_start,
 
     // Seeds
-    input  logic                                           seed_lane_seed_valid,
-    input  logic     [                     ELEMENT_W-1:0]  seed_lane_seed_element,
-    input  bf_seed_t [pst_bf_pkg::GROUP_LINES-1:0]         seed_lane_seed,
-    output logic                                           dist_lane_seed_valid,
-    output logic     [                     ELEMENT_W-1:0]  dist_lane_seed_element,
-    output bf_seed_t [pst_bf_pkg::GROUP_LINES-1:0]         dist_lane_seed,
+    input  logic                                   seed_lane_seed_valid,
+    input  logic     [              ELEMENT_W-1:0] seed_lane_seed_element,
+    input  bf_seed_t [pst_bf_pkg::GROUP_LINES-1:0] seed_lane_seed,
+    output logic                                   dist_lane_seed_valid,
+    output logic     [              ELEMENT_W-1:0] dist_lane_seed_element,
+    output bf_seed_t [pst_bf_pkg::GROUP_LINES-1:0] dist_lane_seed,
 
     // Next group and tokens
     input  logic           seq_lane_next_valid,
@@ -57,15 +57,15 @@ module pst_bf_dist
   end
 
   // Job fields
-  logic        [      WINDOW_W-1:0]               window_q;
-  logic        [       WEIGHTS-1:0][WEIGHT_W-1:0] weight_table_q;
+  logic           [   WINDOW_W-1:0]               window_q;
+  logic           [    WEIGHTS-1:0][WEIGHT_W-1:0] weight_table_q;
   logic                                           start_q;
 
   // Seeds
   logic                                           seed_mine;
   logic                                           seed_valid_q;
-  logic        [     ELEMENT_W-1:0]               seed_element_q;
-  bf_seed_t    [   GROUP_LINES-1:0]               seed_q;
+  logic           [  ELEMENT_W-1:0]               seed_element_q;
+  bf_seed_t       [GROUP_LINES-1:0]               seed_q;
 
   // Next group and tokens
   logic                                           next_valid_q;

@@ -16,10 +16,10 @@ module pst_bf_seq
   import pst_bf_pkg::bf_token_t;
   import pst_bf_pkg::bf_sum_token_t;
 #(
-    parameter int unsigned ELEMENTS     = pst_bf_pkg::ELEMENTS,
+    parameter int unsigned ELEMENTS = pst_bf_pkg::ELEMENTS,
     parameter int unsigned BAND_SAMPLES = pst_bf_pkg::BAND_SAMPLES,
-    parameter int unsigned MAX_LINES    = pst_bf_pkg::MAX_LINES,
-    parameter int unsigned MAX_SAMPLES  = pst_bf_pkg::MAX_SAMPLES,
+    parameter int unsigned MAX_LINES = pst_bf_pkg::MAX_LINES,
+    parameter int unsigned MAX_SAMPLES = pst_bf_pkg::MAX_SAMPLES,
     localparam int unsigned DIST_LANES =
         (ELEMENTS < pst_bf_pkg::DIST_GROUP_LANES) ? ELEMENTS : pst_bf_pkg::DIST_GROUP_LANES,
     localparam int unsigned DIST_GROUPS = (ELEMENTS + DIST_LANES - 1) / DIST_LANES

@@ -1,10 +1,10 @@
 // Pixel sums, band accumulator and output rounding
 //
 // The sequencer's token is delayed by the array latency to meet its products. Each group of lanes
-// gets the first compressor levels and overflow counts of its own, and four carry-save trees over
-// the groups' rows give the pixel sums P of a depth. The token's own flags then read A, add P to it, write
-// the result back or round and saturate it for the write manager, so every angle of a band passes
-// through the same pipeline. Overflow bits and saturated samples are counted for the completion.
+// has the first compressor levels and overflow counts of its own, and four carry-save trees over
+// the groups' rows give the pixel sums P of a depth. The token's own flags then read A, add P to
+// it, write the result back or round and saturate it for the write manager, so every angle of a
+// band passes through the same pipeline. Overflow bits and saturated samples are counted for the completion.
 module pst_bf_sum
   import pst_bf_pkg::*;
 #(
@@ -45,7 +45,7 @@ module pst_bf_sum
   localparam int unsigned STAGE_SUM = STAGE_PIXEL + 1;
   localparam int unsigned STAGE_SHIFT = STAGE_SUM + 1;
   localparam int unsigned STAGE_OUT = STAGE_SHIFT + 1;
-  localparam int unsigned STAGE_OVERFLOW_TOTAL = STAGE_PRODUCT + 2;
+  localparam int unsigned STAGE_OVERFLOW_TOTAL = STAGE_GROUP + 1;
 
   localparam int unsigned OVERFLOW_BITS = ELEMENTS * GROUP_LINES;
   localparam int unsigned CHUNKS = GROUPS * GROUP_CHUNKS;
@@ -90,8 +90,8 @@ module pst_bf_sum
   end
 
   // Group stages
-  logic [GROUPS-1:0][GROUP_LINES-1:0][GROUP_ROWS-1:0][PIXEL_SUM_W-1:0] group_rows_q;
-  logic [GROUPS-1:0][GROUP_CHUNKS-1:0][CHUNK_COUNT_W-1:0]              group_overflow_q;
+  logic [GROUPS-1:0][ GROUP_LINES-1:0][   GROUP_ROWS-1:0][PIXEL_SUM_W-1:0] group_rows_q;
+  logic [GROUPS-1:0][GROUP_CHUNKS-1:0][CHUNK_COUNT_W-1:0]                  group_overflow_q;
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
     pst_bf_sum_group #(

@@ -3,24 +3,23 @@
 // We reduce the products of a group's lanes by two levels of 4:2 compressors per line and register
 // the rows next to the group, together with the group's overflow counts. Only these rows cross the
 // array into the rest of the trees. The rows are kept modulo 2^WIDTH like the rest of the tree.
-module pst_bf_sum_group #(
+module pst_bf_sum_group
+  import pst_bf_pkg::*;
+#(
     parameter int unsigned LANES = pst_bf_pkg::DIST_GROUP_LANES,
     parameter int unsigned WIDTH = pst_bf_pkg::PIXEL_SUM_W,
     parameter int unsigned CHUNK_BITS = 32,
     localparam int unsigned ROWS = (LANES / 4 > 2) ? LANES / 4 : 2,
-    localparam int unsigned CHUNKS =
-        (LANES * pst_bf_pkg::GROUP_LINES + CHUNK_BITS - 1) / CHUNK_BITS,
+    localparam int unsigned CHUNKS = (LANES * GROUP_LINES + CHUNK_BITS - 1) / CHUNK_BITS,
     localparam int unsigned CHUNK_COUNT_W = $clog2(CHUNK_BITS + 1)
 ) (
-    input  logic                                                                   clk,
-    input  logic                                                                   sum_group_enable,
-    input  logic [LANES-1:0][pst_bf_pkg::GROUP_LINES-1:0][pst_bf_pkg::PRODUCT_W-1:0] sum_group_product,
-    input  logic [LANES-1:0][pst_bf_pkg::GROUP_LINES-1:0]                          sum_group_overflow,
-    output logic [pst_bf_pkg::GROUP_LINES-1:0][ROWS-1:0][WIDTH-1:0]                group_sum_rows,
-    output logic [CHUNKS-1:0][CHUNK_COUNT_W-1:0]                                   group_sum_overflow_count
+    input  logic                                                     clk,
+    input  logic                                                     sum_group_enable,
+    input  logic [      LANES-1:0][  GROUP_LINES-1:0][PRODUCT_W-1:0] sum_group_product,
+    input  logic [      LANES-1:0][  GROUP_LINES-1:0]                sum_group_overflow,
+    output logic [GROUP_LINES-1:0][         ROWS-1:0][    WIDTH-1:0] group_sum_rows,
+    output logic [     CHUNKS-1:0][CHUNK_COUNT_W-1:0]                group_sum_overflow_count
 );
-
-  import pst_bf_pkg::*;
 
   localparam int unsigned LEVELS = 2;
   localparam int unsigned FIRST_ROWS = LANES < 2 ? 2 : LANES;
