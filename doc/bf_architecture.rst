@@ -87,7 +87,7 @@ group's descriptor, the seeds of its own elements, the start pulse and a copy of
 that the lanes read (the window length and the weight table). A net that leaves a single flop
 therefore reaches only the eight group stages across the array, and each group stage drives its 16
 lanes nearby. Everything goes through the same stage, so the lanes see the start, the seeds, the
-descriptor and the tokens in the same order and spacing as before, ``DIST_LATENCY`` = 1 cycle
+descriptor and the tokens in the order and spacing that they were sent, ``DIST_LATENCY`` = 1 cycle
 later. A reduced build of 4, 8 or 16 elements has one group.
 
 The ready bits come back the same way. Each group stage ANDs its lanes' ``lane_seq_ready`` into
@@ -98,10 +98,10 @@ sequencer ignores the reduction for ``DIST_LATENCY`` + ``READY_LATENCY`` + 7 cyc
 group start and job start. The old ready of a lane can then never start the next group. A group
 start costs no extra cycle, because the lanes are ready long before the running group ends.
 
-The half release and the quiet time before a completion are 16 + ``DIST_LATENCY`` cycles after
-the last token, since the lanes' last word requests come that much later too. The angle spacing
-is unchanged. Both the accumulator read and its write sit at fixed stages of the sum unit's own
-token pipeline, so their distance does not depend on the array latency.
+The quiet time before a completion is also 16 + ``DIST_LATENCY`` cycles after the last token,
+like the half release, since the lanes' last word requests come that much later too. The angle
+spacing does not depend on the array latency, because the accumulator read and its write both sit
+at fixed stages of the sum unit's own token pipeline.
 
 Channel buffer
 --------------
@@ -119,9 +119,10 @@ flight and a 200-cycle latency the port delivers about one beat per cycle, and w
 about 0.7, so the load is done after about 8,500 cycles. Words outside the channel record are
 written as zeros and never read from memory.
 
-A half is refilled only 16 cycles after the last token of the last group that uses it. A lane can
-still have a word request of that half in flight up to then (its slot comes every 8 cycles and the
-read takes 3), and a fill must never meet a read on one single-port RAM.
+A half is refilled only 16 + ``DIST_LATENCY`` cycles after the sequencer's last token of the last
+group that uses it. A lane can still have a word request of that half in flight up to then (it
+sees the token a cycle later, its slot comes every 8 cycles and the read takes 3), and a fill must
+never meet a read on one single-port RAM.
 
 Each RAM holds 8 elements of 32 words, so it serves 8 lanes. The lanes of a RAM take turns in
 fixed slots of one cycle in eight. A lane needs a new word at most every 15 cycles, because its
@@ -177,8 +178,7 @@ The first stage belongs to the lane groups. A ``pst_bf_sum_group`` per group of 
 each line's 16 products by two compressor levels to 4 rows and counts the group's overflow bits,
 and it registers both next to its lanes. Only these 32 rows per line cross the array into
 ``pst_bf_sum_tree``, which takes two more stages of two levels each (the last with the chunk adds)
-and the final select. The pixel sums therefore still come 4 cycles after the products, as before
-the split.
+and the final select, so the pixel sums come 4 cycles after the products.
 
 The band accumulator holds A for 192 lines by 256 samples, 34 bits each, in 24 single-port
 2,048 x 39 RAM macros. They are banked by line of the group and by depth parity, 8 banks of 3
