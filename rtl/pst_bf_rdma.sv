@@ -93,10 +93,8 @@ module pst_bf_rdma #(
   // Abort and error
   logic                              job_clear;
   logic                              error_now;
-  logic                              stop_q;
   logic                              stop_now;
-  logic                              error_seen_q;
-  logic                              error_pulse_q;
+  logic                              error_pulse;
 
   // Load intake
   logic                              load_ready_q;
@@ -229,27 +227,16 @@ module pst_bf_rdma #(
   // Abort and error
   assign job_clear = csr_unit_start;
   assign error_now = r_valid_s1 && (r_resp_s1 != RESP_OKAY);
-  assign stop_now = stop_q || error_now || seq_unit_abort;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stop_q        <= 1'b0;
-      error_seen_q  <= 1'b0;
-      error_pulse_q <= 1'b0;
-    end else begin
-      if (job_clear) begin
-        stop_q <= 1'b0;
-      end else if (error_now || seq_unit_abort) begin
-        stop_q <= 1'b1;
-      end
-      if (job_clear) begin
-        error_seen_q <= 1'b0;
-      end else if (error_now) begin
-        error_seen_q <= 1'b1;
-      end
-      error_pulse_q <= error_now && !error_seen_q && !job_clear;
-    end
-  end
+  pst_bf_stop u_stop (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .stop_clear      (job_clear),
+      .stop_error      (error_now),
+      .stop_abort      (seq_unit_abort),
+      .stop_now        (stop_now),
+      .stop_error_pulse(error_pulse)
+  );
 
   // Load intake
   // A load taken while the job stops is dropped rather than refused, so the sequencer never waits
@@ -673,7 +660,7 @@ module pst_bf_rdma #(
   // Outputs
   assign rdma_seq_load_ready   = load_ready_q;
   assign rdma_seq_load_done    = load_done_q;
-  assign rdma_seq_error        = error_pulse_q;
+  assign rdma_seq_error        = error_pulse;
   assign rdma_seq_idle         = idle_q;
   assign rdma_chbuf_fill_valid = fill_valid_q;
   assign rdma_chbuf_fill       = fill_q;

@@ -3,6 +3,7 @@ rtl/pst_reset_sync.sv
 rtl/pst_ram_sp.sv
 rtl/pst_fifo.sv
 rtl/pst_bf_slice.sv
+rtl/pst_bf_stop.sv
 rtl/pst_bf_csr_queue.sv
 rtl/pst_bf_csr.sv
 rtl/pst_bf_seq_token.sv

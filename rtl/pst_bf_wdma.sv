@@ -103,10 +103,8 @@ module pst_bf_wdma #(
   // Abort and error
   logic                               job_clear;
   logic                               error_now;
-  logic                               stop_q;
   logic                               stop_now;
-  logic                               error_seen_q;
-  logic                               error_pulse_q;
+  logic                               error_pulse;
 
   // Input register
   logic                               in_valid_s1;
@@ -231,27 +229,16 @@ module pst_bf_wdma #(
   // Abort and error
   assign job_clear = csr_unit_start;
   assign error_now = b_valid_s1 && (b_resp_s1 != RESP_OKAY);
-  assign stop_now = stop_q || error_now || seq_unit_abort;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stop_q        <= 1'b0;
-      error_seen_q  <= 1'b0;
-      error_pulse_q <= 1'b0;
-    end else begin
-      if (job_clear) begin
-        stop_q <= 1'b0;
-      end else if (error_now || seq_unit_abort) begin
-        stop_q <= 1'b1;
-      end
-      if (job_clear) begin
-        error_seen_q <= 1'b0;
-      end else if (error_now) begin
-        error_seen_q <= 1'b1;
-      end
-      error_pulse_q <= error_now && !error_seen_q && !job_clear;
-    end
-  end
+  pst_bf_stop u_stop (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .stop_clear      (job_clear),
+      .stop_error      (error_now),
+      .stop_abort      (seq_unit_abort),
+      .stop_now        (stop_now),
+      .stop_error_pulse(error_pulse)
+  );
 
   // Input register
   always_ff @(posedge clk or negedge rst_n) begin
@@ -629,7 +616,7 @@ module pst_bf_wdma #(
 
   // Outputs
   assign wdma_seq_credit = credit_q;
-  assign wdma_seq_error  = error_pulse_q;
+  assign wdma_seq_error  = error_pulse;
   assign wdma_seq_idle   = idle_q;
 
   assign axi_awid        = '0;
