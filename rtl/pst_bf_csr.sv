@@ -4,6 +4,8 @@
 // there, so the access phase has no wait states. A push checks the staged job, geometry and tables
 // and copies all of them into a queue entry, and the head job moves into the running copy when no
 // job runs and a completion entry is free for it. The sequencer's done pulse posts the completion.
+// The push check is a two-stage pipeline that runs on the staging registers all the time, so a
+// push that follows a staging write back to back waits one cycle for it.
 module pst_bf_csr
   import pst_bf_pkg::bf_job_t;
   import pst_bf_pkg::bf_completion_t;
@@ -49,6 +51,8 @@ module pst_bf_csr
   localparam int unsigned JOB_LEVEL_W = $clog2(JOB_QUEUE_DEPTH + 1);
   localparam int unsigned DONE_LEVEL_W = $clog2(DONE_QUEUE_DEPTH + 1);
   localparam int unsigned MAX_WINDOW = WINDOW_WORDS * WORD_SAMPLES;
+  localparam int unsigned SPAN_W = AXI_ADDR_W + 4;
+  localparam logic [SPAN_W-1:0] ADDRESS_END = SPAN_W'(1) << AXI_ADDR_W;
 
   // Register words
   localparam logic [WORD_W-1:0] REG_ID = 8'h00;
@@ -102,6 +106,7 @@ module pst_bf_csr
   logic           [ ANGLE_INDEX_W-1:0] angle_index;
   logic           [WEIGHT_INDEX_W-1:0] weight_index;
   logic           [    APB_DATA_W-1:0] read_value;
+  logic                                released_q;
   logic                                apb_pready_q;
   logic           [    APB_DATA_W-1:0] apb_prdata_q;
   logic                                apb_pslverr_q;
@@ -121,10 +126,24 @@ module pst_bf_csr
   logic                                staged_frame_valid;
   logic                                staged_geometry_valid;
   logic           [    MAX_ANGLES-1:0] angle_valid;
+  logic                                fields_valid_c1;
+  logic           [        SPAN_W-1:0] channel_first_c1;
+  logic           [        SPAN_W-1:0] channel_angle_span_c1;
+  logic           [        SPAN_W-1:0] channel_element_span_c1;
+  logic           [        SPAN_W-1:0] frame_first_c1;
+  logic           [        SPAN_W-1:0] frame_line_span_c1;
+  logic           [        SPAN_W-1:0] channel_end;
+  logic           [        SPAN_W-1:0] frame_end;
   logic                                staged_valid_q;
+  logic                                check_write;
+  logic           [               1:0] check_write_q;
+  logic                                check_stale;
 
   // Push
   logic                                push_take;
+  logic                                push_now;
+  logic                                push_hold_q;
+  logic                                push_decide;
   logic                                job_push;
   logic                                push_refused;
   logic                                abort_take;
@@ -168,7 +187,7 @@ module pst_bf_csr
   // APB decode
   // PREADY is low in reset and in the first cycle after it. An access phase seen in that cycle is
   // decoded then, because its setup phase was lost in reset.
-  assign access_take  = apb_psel && (!apb_penable || !apb_pready_q);
+  assign access_take  = apb_psel && (!apb_penable || !released_q);
   assign write_take   = access_take && apb_pwrite;
   assign read_take    = access_take && !apb_pwrite;
   assign access_word  = apb_paddr[APB_ADDR_W-1:2];
@@ -386,22 +405,76 @@ module pst_bf_csr
     ));
   end
 
-  // The check result is registered to keep the compares off the queue write path. The take of a
-  // push comes at least two cycles after the take of the last staging write, so it is current.
+  // Address ranges, first stage
+  // The products take a stage of their own and the sums and compares the next one. Both run on
+  // the staging registers in every cycle, so a push sees them current three cycles after the
+  // last write that changed them. N and L of zero wrap here, which is harmless because the field
+  // checks refuse them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fields_valid_c1         <= 1'b0;
+      channel_first_c1        <= '0;
+      channel_angle_span_c1   <= '0;
+      channel_element_span_c1 <= '0;
+      frame_first_c1          <= '0;
+      frame_line_span_c1      <= '0;
+    end else begin
+      fields_valid_c1 <= staged_address_valid && staged_frame_valid && staged_geometry_valid
+                      && (&angle_valid);
+      channel_first_c1 <= SPAN_W'(staged_job_q.channel_base)
+                       + SPAN_W'({staged_job_q.record_samples, 1'b0});
+      channel_angle_span_c1 <= SPAN_W'(ANGLES_W'(staged_job_q.angles - 1'b1))
+                            * SPAN_W'(staged_job_q.angle_stride);
+      channel_element_span_c1 <= SPAN_W'(ELEMENTS - 1) * SPAN_W'(staged_job_q.channel_pitch);
+      frame_first_c1 <= SPAN_W'(staged_job_q.out_base) + SPAN_W'({staged_job_q.samples, 1'b0});
+      frame_line_span_c1 <= SPAN_W'(LINES_W'(staged_job_q.lines - 1'b1))
+                         * SPAN_W'(staged_job_q.out_pitch);
+    end
+  end
+
+  // Address ranges, second stage
+  assign channel_end = channel_first_c1 + channel_angle_span_c1 + channel_element_span_c1;
+  assign frame_end   = frame_first_c1 + frame_line_span_c1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       staged_valid_q <= 1'b0;
     end else begin
-      staged_valid_q <= staged_address_valid && staged_frame_valid && staged_geometry_valid
-                     && (&angle_valid);
+      staged_valid_q <= fields_valid_c1 && channel_end <= ADDRESS_END && frame_end <= ADDRESS_END;
+    end
+  end
+
+  // Check age
+  // Every write at word 0x10 and above may change the check. A push set up two cycles after such
+  // a write sees the check one stage short, so its access phase is held one cycle and the push
+  // decided then.
+  assign check_write = write_take && access_word[WORD_W-1:4] != '0;
+  assign check_stale = |check_write_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_write_q <= '0;
+    end else begin
+      check_write_q <= {check_write_q[0], check_write};
     end
   end
 
   // Push and abort
   assign push_take    = write_take && access_word == REG_CONTROL && apb_pwdata[0];
+  assign push_now     = push_take && !check_stale;
+  assign push_decide  = push_now || push_hold_q;
   assign abort_take   = write_take && access_word == REG_CONTROL && apb_pwdata[1];
-  assign job_push     = push_take && staged_valid_q && job_level < JOB_LEVEL_W'(JOB_QUEUE_DEPTH);
-  assign push_refused = push_take && !job_push;
+  assign job_push     = push_decide && staged_valid_q
+                     && job_level < JOB_LEVEL_W'(JOB_QUEUE_DEPTH);
+  assign push_refused = push_decide && !job_push;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_hold_q <= 1'b0;
+    end else begin
+      push_hold_q <= push_take && check_stale;
+    end
+  end
 
   // Job queue
   pst_bf_csr_queue #(
@@ -517,9 +590,11 @@ module pst_bf_csr
   // APB response
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      released_q   <= 1'b0;
       apb_pready_q <= 1'b0;
     end else begin
-      apb_pready_q <= 1'b1;
+      released_q   <= 1'b1;
+      apb_pready_q <= !(push_take && check_stale);
     end
   end
 

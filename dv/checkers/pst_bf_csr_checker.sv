@@ -1,16 +1,24 @@
 // Assertions for pst_bf_csr
 module pst_bf_csr_checker
-  import pst_bf_pkg::*;
-(
+  import pst_bf_pkg::APB_ADDR_W;
+  import pst_bf_pkg::APB_DATA_W;
+  import pst_bf_pkg::AXI_ADDR_W;
+  import pst_bf_pkg::JOB_QUEUE_DEPTH;
+  import pst_bf_pkg::DONE_QUEUE_DEPTH;
+  import pst_bf_pkg::bf_job_t;
+#(
+    parameter int unsigned ELEMENTS = pst_bf_pkg::ELEMENTS
+) (
     input logic clk,
     input logic rst_n,
 
     input logic                  apb_psel,
     input logic                  apb_penable,
     input logic                  apb_pwrite,
-    // Bits 1:0 of the address are ignored by the unit
+    // Bits 1:0 of the address are ignored by the unit, and only the push bit of the data matters
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [APB_ADDR_W-1:0] apb_paddr,
+    input logic [APB_DATA_W-1:0] apb_pwdata,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [APB_DATA_W-1:0] apb_prdata,
     input logic                  apb_pready,
@@ -24,6 +32,11 @@ module pst_bf_csr_checker
 
     input logic [2:0] job_level,
     input logic [2:0] done_level,
+    // Only the address fields take part in the range check
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bf_job_t    staged_job_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       push_decide,
     input logic       job_push,
     input logic       push_refused,
     input logic       done_pop,
@@ -37,8 +50,43 @@ module pst_bf_csr_checker
   localparam logic [2:0] JOB_FULL = 3'(JOB_QUEUE_DEPTH);
   localparam logic [2:0] DONE_FULL = 3'(DONE_QUEUE_DEPTH);
 
-  logic out_of_reset_q;
-  logic running_q;
+  localparam logic [63:0] ADDRESS_END = 64'd1 << AXI_ADDR_W;
+
+  logic       out_of_reset_q;
+  logic       running_q;
+  logic       access_take;
+  logic       upper_write;
+  logic       push_setup;
+  logic [1:0] upper_write_q;
+  logic       push_held_q;
+  logic [63:0] channel_end;
+  logic [63:0] frame_end;
+  logic        range_valid;
+
+  // Reference ranges, in plain 64-bit arithmetic
+  assign channel_end = 64'(staged_job_q.channel_base)
+                     + 64'(staged_job_q.angles - 1'b1) * 64'(staged_job_q.angle_stride)
+                     + 64'(ELEMENTS - 1) * 64'(staged_job_q.channel_pitch)
+                     + 64'(staged_job_q.record_samples) * 64'd2;
+  assign frame_end = 64'(staged_job_q.out_base)
+                   + 64'(staged_job_q.lines - 1'b1) * 64'(staged_job_q.out_pitch)
+                   + 64'(staged_job_q.samples) * 64'd2;
+  assign range_valid = channel_end <= ADDRESS_END && frame_end <= ADDRESS_END;
+
+  // Expected wait state
+  assign access_take = apb_psel && (!apb_penable || !out_of_reset_q);
+  assign upper_write = access_take && apb_pwrite && apb_paddr[9:6] != '0;
+  assign push_setup  = access_take && apb_pwrite && apb_paddr[9:2] == REG_CONTROL && apb_pwdata[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upper_write_q <= '0;
+      push_held_q   <= 1'b0;
+    end else begin
+      upper_write_q <= {upper_write_q[0], upper_write};
+      push_held_q   <= push_setup && (upper_write_q != '0);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -68,8 +116,13 @@ module pst_bf_csr_checker
 
   // APB completer
   a_apb_zero_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q |-> apb_pready)
-  else $error("pst_bf_csr: PREADY low after the first cycle out of reset");
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q |-> apb_pready == !push_held_q)
+  else $error("pst_bf_csr: PREADY %b after the first cycle out of reset", apb_pready);
+
+  a_push_decided :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push_decide == (push_setup && upper_write_q == '0 || push_held_q))
+  else $error("pst_bf_csr: push decided outside its setup phase or its wait state");
 
   a_apb_error_in_access :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -102,6 +155,15 @@ module pst_bf_csr_checker
   a_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) job_push |-> job_level < JOB_FULL)
   else $error("pst_bf_csr: push into a full job queue");
+
+  a_push_range :
+  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> range_valid)
+  else $error("pst_bf_csr: push accepted with records ending at %h or frame at %h", channel_end,
+              frame_end);
+
+  a_refuse_range :
+  assert property (@(posedge clk) disable iff (!rst_n) push_decide && !range_valid |-> push_refused)
+  else $error("pst_bf_csr: push past 2^40 not refused");
 
   a_push_or_refuse :
   assert property (@(posedge clk) disable iff (!rst_n) !(job_push && push_refused))
