@@ -229,13 +229,13 @@ module pst_bf_rdma #(
   assign error_now = r_valid_s1 && (r_resp_s1 != RESP_OKAY);
 
   pst_bf_stop u_stop (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .stop_clear      (job_clear),
-      .stop_error      (error_now),
-      .stop_abort      (seq_unit_abort),
-      .stop_now        (stop_now),
-      .stop_error_pulse(error_pulse)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job_clear  (job_clear),
+      .error_now  (error_now),
+      .abort_now  (seq_unit_abort),
+      .stop_now   (stop_now),
+      .error_pulse(error_pulse)
   );
 
   // Load intake

@@ -1,23 +1,23 @@
 // Stop flag and first-error pulse of a beamformer AXI manager
 //
 // The unit stops in the cycle of its own error or of the sequencer's abort and stays stopped until
-// the next job starts. The first error of a job raises the error pulse one cycle later, and a job
-// start in that cycle clears it, so no pulse leaks into the next job.
+// the next job starts. The first error of a job raises the error pulse one cycle later. An error
+// seen in the cycle of a job start belongs to the old job, so it raises no pulse.
 module pst_bf_stop (
     input  logic clk,
     input  logic rst_n,
-    input  logic stop_clear,
-    input  logic stop_error,
-    input  logic stop_abort,
+    input  logic job_clear,
+    input  logic error_now,
+    input  logic abort_now,
     output logic stop_now,
-    output logic stop_error_pulse
+    output logic error_pulse
 );
 
   logic stop_q;
   logic error_seen_q;
   logic error_pulse_q;
 
-  assign stop_now = stop_q || stop_error || stop_abort;
+  assign stop_now = stop_q || error_now || abort_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -25,20 +25,20 @@ module pst_bf_stop (
       error_seen_q  <= 1'b0;
       error_pulse_q <= 1'b0;
     end else begin
-      if (stop_clear) begin
+      if (job_clear) begin
         stop_q <= 1'b0;
-      end else if (stop_error || stop_abort) begin
+      end else if (error_now || abort_now) begin
         stop_q <= 1'b1;
       end
-      if (stop_clear) begin
+      if (job_clear) begin
         error_seen_q <= 1'b0;
-      end else if (stop_error) begin
+      end else if (error_now) begin
         error_seen_q <= 1'b1;
       end
-      error_pulse_q <= stop_error && !error_seen_q && !stop_clear;
+      error_pulse_q <= error_now && !error_seen_q && !job_clear;
     end
   end
 
-  assign stop_error_pulse = error_pulse_q;
+  assign error_pulse = error_pulse_q;
 
 endmodule

@@ -231,13 +231,13 @@ module pst_bf_wdma #(
   assign error_now = b_valid_s1 && (b_resp_s1 != RESP_OKAY);
 
   pst_bf_stop u_stop (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .stop_clear      (job_clear),
-      .stop_error      (error_now),
-      .stop_abort      (seq_unit_abort),
-      .stop_now        (stop_now),
-      .stop_error_pulse(error_pulse)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job_clear  (job_clear),
+      .error_now  (error_now),
+      .abort_now  (seq_unit_abort),
+      .stop_now   (stop_now),
+      .error_pulse(error_pulse)
   );
 
   // Input register
