@@ -8,6 +8,7 @@ bind pst_bf_rdma pst_bf_rdma_checker #(
     .rst_n                (rst_n),
     .csr_unit_job         (csr_unit_job),
     .csr_unit_start       (csr_unit_start),
+    .seq_unit_abort       (seq_unit_abort),
     .seq_rdma_load_valid  (seq_rdma_load_valid),
     .rdma_seq_load_ready  (rdma_seq_load_ready),
     .seq_rdma_load        (seq_rdma_load),

@@ -13,6 +13,7 @@ module pst_bf_rdma_checker #(
     input pst_bf_pkg::bf_job_t                               csr_unit_job,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                              csr_unit_start,
+    input logic                                              seq_unit_abort,
     input logic                                              seq_rdma_load_valid,
     input logic                                              rdma_seq_load_ready,
     // Only the half of a load and the place of a fill are checked here
@@ -53,6 +54,9 @@ module pst_bf_rdma_checker #(
   logic ar_fire;
   logic r_fire;
   logic ar_new;
+  logic error_beat_q;
+  logic error_late_q;
+  logic abort_seen_q;
   logic ar_pending_q;
   logic stopped_q;
   logic error_seen_q;
@@ -83,6 +87,9 @@ module pst_bf_rdma_checker #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_pending_q  <= 1'b0;
+      error_beat_q  <= 1'b0;
+      error_late_q  <= 1'b0;
+      abort_seen_q  <= 1'b0;
       stopped_q     <= 1'b0;
       error_seen_q  <= 1'b0;
       released_q    <= 1'b0;
@@ -94,6 +101,9 @@ module pst_bf_rdma_checker #(
     end else begin
       released_q   <= 1'b1;
       ar_pending_q <= axi_arvalid && !axi_arready;
+      error_beat_q <= !csr_unit_start && (error_beat_q || (r_fire && axi_rresp != 2'b00));
+      error_late_q <= !csr_unit_start && error_beat_q;
+      abort_seen_q <= !csr_unit_start && (abort_seen_q || seq_unit_abort);
       if (csr_unit_start) begin
         stopped_q <= 1'b0;
       end else if (stop_now) begin
@@ -172,6 +182,10 @@ module pst_bf_rdma_checker #(
   // Nothing new on AR once the job stops
   assert property (@(posedge clk) disable iff (!rst_n) ar_new |-> !stopped_q)
   else $error("pst_bf_rdma: read address %h issued after an error or abort", axi_araddr);
+
+  // At the port: no new burst from the second cycle after an error beat or the cycle after an abort
+  assert property (@(posedge clk) disable iff (!rst_n) ar_new |-> !error_late_q && !abort_seen_q)
+  else $error("pst_bf_rdma: read address %h first presented after the stop", axi_araddr);
 
   // Read data channel, from the subordinate
   assert property (@(posedge clk) disable iff (!rst_n) axi_rvalid && !axi_rready |=> axi_rvalid
