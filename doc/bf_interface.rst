@@ -216,7 +216,8 @@ subordinates must be reset together with the block.
 
 An APB access may start in the first cycle after ``rst_n`` rises. It sees ``apb_pready`` low
 until the synchronized release and then completes normally, so an access that starts in that
-cycle completes in its third access cycle. Any later access completes without wait states.
+cycle completes in its third access cycle. Later accesses follow the wait-state rule of the
+Registers section.
 
 Registers
 ---------
@@ -224,7 +225,13 @@ Registers
 All registers are 32 bits wide. An access takes effect at the end of its setup phase
 (``apb_psel`` high, ``apb_penable`` low): writes, pushes, pops, aborts and write-one-to-clear
 change state at that clock edge, and a read returns the values of that cycle. Every access phase
-after the first cycle after reset completes without wait states. Reads of unmapped addresses
+after the first cycle after reset completes without wait states, with one exception. A push
+whose setup phase comes two cycles after the setup phase of a write at offset 0x040 or above
+(that is, directly after that write's access phase) is held for one wait state, with
+``apb_pready`` low in its first access cycle. The push then takes effect at the end of that wait
+state, as if its setup phase had come one cycle later, and completes in its second access cycle.
+An abort in the same write still takes effect at the end of the setup phase. Software that leaves
+one idle cycle between a staging write and the push never sees a wait state. Reads of unmapped addresses
 return zero and writes to them or to read-only registers are ignored, both without
 ``apb_pslverr``. ``apb_pstrb`` selects the bytes written in the read-write registers. Fields are
 right-aligned in their bytes, bits outside a field are not stored and read as zero, and signed
@@ -433,7 +440,8 @@ otherwise:
 * the job's channel records and its output frame lie below 2^40, that is
   ``CH_BASE + (N - 1) × ANGLE_STRIDE + (E - 1) × CH_PITCH + 2R`` and
   ``OUT_BASE + (L - 1) × OUT_PITCH + 2S`` are at most 2^40, computed without wrapping. A record
-  or a frame may end exactly at 2^40.
+  or a frame may end exactly at 2^40. For example, with E = 128, N = 1, ``CH_PITCH`` = 0x1_0000
+  and R = 4,096, the highest ``CH_BASE`` accepted is 2^40 - 0x7F_2000.
 
 A refused push completes with ``apb_pslverr`` high, leaves the queue unchanged and sets
 ``IRQ_STATUS.push_refused``. The table and geometry registers of angles at or above N are not
@@ -620,7 +628,10 @@ Errors and abort
 A read response other than OKAY on any beat is a read error, and a write response other than OKAY
 is a write error. Either one, or a software abort, starts the abort sequence of the running job.
 The read side issues no new address, completes any address handshake under way and accepts and
-discards every remaining beat of its outstanding bursts. No new group starts, and the group that
+discards every remaining beat of its outstanding bursts. ``axi_arvalid`` rises for no new burst
+from the second cycle after the R beat that carries a read error, and from the cycle after
+``seq_unit_abort`` rises for a write error or an abort. A burst already presented on AR stays
+until its handshake, and it then counts as outstanding like any other. No new group starts, and the group that
 runs finishes without effect on the output, because the accumulator contents of the job are
 abandoned. The write side issues no new burst and completes every burst whose address it has
 issued, with all its data beats through WLAST, and waits for each of their responses. When all of
