@@ -24,6 +24,7 @@ bind pst_bf_csr pst_bf_csr_checker #(
     .job_push      (job_push),
     .push_refused  (push_refused),
     .done_pop      (done_pop),
+    .job_start     (job_start),
     .busy_q        (busy_q),
     .irq_status    (irq_status),
     .irq_enable_q  (irq_enable_q),

@@ -40,6 +40,7 @@ module pst_bf_csr_checker
     input logic       job_push,
     input logic       push_refused,
     input logic       done_pop,
+    input logic       job_start,
     input logic       busy_q,
     input logic [1:0] irq_status,
     input logic [1:0] irq_enable_q,
@@ -172,6 +173,30 @@ module pst_bf_csr_checker
   a_post_room :
   assert property (@(posedge clk) disable iff (!rst_n) seq_csr_done |-> done_level < DONE_FULL)
   else $error("pst_bf_csr: completion written to a full completion queue");
+
+  a_done_level_tracks :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> done_level == $past(
+      done_level
+  ) + 3'($past(
+      seq_csr_done
+  )) - 3'($past(
+      done_pop
+  )))
+  else $error("pst_bf_csr: completion queue level does not follow posts and pops");
+
+  a_job_level_tracks :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> job_level == $past(
+      job_level
+  ) + 3'($past(
+      job_push
+  )) - 3'($past(
+      job_start
+  )))
+  else $error("pst_bf_csr: job queue level does not follow pushes and starts");
 
   a_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) done_pop |-> done_level != '0)

@@ -5,6 +5,7 @@ bind pst_bf_wdma pst_bf_wdma_checker #(
 ) u_pst_bf_wdma_checker (
     .clk              (clk),
     .rst_n            (rst_n),
+    .csr_unit_job     (csr_unit_job),
     .csr_unit_start   (csr_unit_start),
     .sum_wdma_out     (sum_wdma_out),
     .wdma_seq_credit  (wdma_seq_credit),

@@ -7,6 +7,10 @@ module pst_bf_wdma_checker #(
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
+    // Only the frame layout is checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pst_bf_pkg::bf_job_t                              csr_unit_job,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                                             csr_unit_start,
     // Only the valid bit and the depth are checked here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -65,6 +69,21 @@ module pst_bf_wdma_checker #(
   int unsigned burst_len_q[SLOTS];
   int unsigned w_beat_q;
   logic [pst_bf_pkg::AXI_ADDR_W-1:0] segment_seen_q[$];
+  logic job_seen_q;
+  int unsigned next_band_q;
+  int unsigned next_line_q;
+  int unsigned next_offset_q;
+  int unsigned bands;
+  int unsigned job_bands_q;
+  int unsigned segment_bytes;
+  longint unsigned next_address;
+
+  // Next segment burst of the frame: band by band, line by line, 256-byte blocks in order
+  assign bands = (32'(csr_unit_job.samples) + BAND_SAMPLES - 1) / BAND_SAMPLES;
+  assign segment_bytes = 2 * ((32'(csr_unit_job.samples) - next_band_q * BAND_SAMPLES < BAND_SAMPLES)
+      ? 32'(csr_unit_job.samples) - next_band_q * BAND_SAMPLES : BAND_SAMPLES);
+  assign next_address = 64'(csr_unit_job.out_base) + 64'(next_line_q) * 64'(csr_unit_job.out_pitch)
+      + 64'(2 * BAND_SAMPLES) * 64'(next_band_q) + 64'(next_offset_q);
 
   assign aw_fire = axi_awvalid && axi_awready;
   assign w_fire  = axi_wvalid && axi_wready;
@@ -84,6 +103,8 @@ module pst_bf_wdma_checker #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_pending_q <= 1'b0;
+      job_seen_q   <= 1'b0;
+      job_bands_q  <= 0;
       stopped_q    <= 1'b0;
       error_seen_q <= 1'b0;
       released_q   <= 1'b0;
@@ -104,6 +125,24 @@ module pst_bf_wdma_checker #(
         error_seen_q <= 1'b0;
       end else if (wdma_seq_error) begin
         error_seen_q <= 1'b1;
+      end
+      job_bands_q <= bands;
+      if (csr_unit_start) begin
+        job_seen_q    <= 1'b1;
+        next_band_q   <= 0;
+        next_line_q   <= 0;
+        next_offset_q <= 0;
+      end else if (aw_fire) begin
+        if (next_offset_q + 16 * (32'(axi_awlen) + 1) < segment_bytes) begin
+          next_offset_q <= next_offset_q + 16 * (32'(axi_awlen) + 1);
+        end else if (next_line_q + 1 < 32'(csr_unit_job.lines)) begin
+          next_offset_q <= 0;
+          next_line_q   <= next_line_q + 1;
+        end else begin
+          next_offset_q <= 0;
+          next_line_q   <= 0;
+          next_band_q   <= next_band_q + 1;
+        end
       end
       if (csr_unit_start) begin
         segment_seen_q.delete();
@@ -163,6 +202,23 @@ module pst_bf_wdma_checker #(
 
   assert property (@(posedge clk) disable iff (!rst_n) aw_new |-> !aw_repeat)
   else $error("pst_bf_wdma: segment burst at %h written twice in one job", axi_awaddr);
+
+  // Every segment of a job exactly once and in order
+  assert property (@(posedge clk) disable iff (!rst_n) aw_fire
+      |-> next_band_q < bands && 64'(axi_awaddr) == next_address)
+  else
+    $error(
+        "pst_bf_wdma: burst at %h where band %0d line %0d offset %0d at %h was next",
+        axi_awaddr,
+        next_band_q,
+        next_line_q,
+        next_offset_q,
+        next_address
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n) csr_unit_start && job_seen_q && !stopped_q
+      |-> next_band_q == job_bands_q)
+  else $error("pst_bf_wdma: job ended after %0d of %0d bands", next_band_q, job_bands_q);
 
   assert property (@(posedge clk) disable iff (!rst_n) aw_push |-> aw_not_full)
   else $error("pst_bf_wdma: request pushed into a full address slice");
