@@ -170,6 +170,84 @@ software abort the sequencer starts no new group or load, lets the running group
 the completion once the read manager has drained its bursts, the write manager has finished every
 burst it issued and the pipelines are empty.
 
+Job completion bound
+--------------------
+
+A job always ends, and when the AXI subordinates answer within known times we can bound how long it
+takes. We write a for the most cycles that ``axi_arvalid``, ``axi_awvalid`` or ``axi_wvalid``
+waits for its READY, r for the most cycles from a read burst's address handshake to its last beat,
+and w for the most cycles from a write burst's WLAST to its response. The job has N angles, L lines
+in G = ceil(L / 4) groups, and bands of B_b samples.
+
+The job runs as a chain of stages, and each stage waits only for the one before it and for AXI:
+
+.. list-table:: Stages of a job
+   :header-rows: 1
+
+   * - Stage
+     - Bound in cycles
+     - Reason
+   * - Start to the first load
+     - 16
+     - One cycle from the start condition to ``csr_unit_start``, two sequencer preparation cycles,
+       the six-stage window start, the load handshake and the read manager's five setup stages
+   * - Window load of one band and angle
+     - T_load = E x W / 16 + ceil(n / 16) x (a + r + 3)
+     - Every window word is written once, at most one a cycle. The n bursts of a window (at most
+       ceil(W / 128) + 1 per element, because a burst ends at a 256-byte block) leave the read
+       manager at most 16 at a time, and each frees its place at most a + r + 3 cycles after it
+       enters the address slice (two slice flops and the registered last beat).
+   * - One band and angle
+     - max(G x B_b + g, T_load + 16)
+     - The groups run back to back while the next window loads into the other half, and that
+       half is refilled 16 cycles after the last token that reads it. g covers the waits before
+       groups, below.
+   * - Last depth to the last output
+     - 17
+     - ``LANE_LATENCY``, the three tree stages and the four sum stages to ``sum_wdma_out``
+   * - Last output to the last response
+     - D_w
+     - The write manager's drain, proved below at the proof size
+   * - Last response to the completion
+     - 22
+     - The sequencer waits for 16 quiet cycles (``QUIET_CYCLES``) and 4 cycles of every unit idle
+       (``IDLE_HOLD``), and the idle flags and the done pulse are registered
+
+The job therefore ends within
+16 + T_load + (sum over bands and angles of max(G x B_b + g, T_load + 16)) + 17 + D_w + 22 cycles
+of its start. The waits g are zero at full size, because a group's seeds are out about 150 cycles
+after the previous group started, well inside a 256-sample band, and the transpose credits return
+within one group. For short bands g is at most ``ANGLE_MIN_CYCLES`` at the first group of each
+angle, the seed time less B_b at every other group, and D_w less B_b at each group of the last
+angle that waits for a credit.
+
+For the throughput geometry (E = 128, W = 368, so 4 bursts per element, 8 bands, 5 angles and 48
+groups) with a = 0 and r = 200, T_load is 2,944 + 32 x 203 = 9,440 cycles, every band and angle
+takes its 12,288 compute cycles, and the bound comes to about 501,000 cycles plus D_w. This agrees
+with the throughput budget below.
+
+The stage bounds are checked as far as the proofs reach. With 4 elements and 32-sample windows
+the read manager is proved never to hold more than 16 bursts and to pair the beats of every burst.
+For a job of one group of up to 4 lines and one 16-sample band, with AXI waits of at most one
+cycle, the write manager is proved to be idle with every response back within D_w cycles of its
+last output:
+
+.. list-table:: Proved stage bounds
+   :header-rows: 1
+
+   * - Stage
+     - Bound
+     - Conditions
+     - Make target
+   * - Write drain D_w
+     - 34 cycles
+     - a = 1, w = 2, one group of 1 to 4 lines
+     - ``build/formal/bf_wdma/bf_wdma.result``
+
+The other stages, and the write drain of jobs with more groups, rest on the fixed latencies of the
+sequencer, the seed unit, the lanes and the sum unit and on the argument above. They have no proof
+of their own yet.
+
 Clock and budgets
 -----------------
 
