@@ -153,7 +153,9 @@ of narrow compares and a select.
 
 The weight index needs a multiply per line and segment (the line's aperture term F |DX| times the
 segment's reciprocal), so one multiplier per lane is shared by its four lines over the 16 depths of
-a segment and computes the next segment's weights ahead.
+a segment and computes the next segment's weights ahead. The seed unit forms F |DX| with each
+line's seed (``aperture`` in ``bf_seed_t``), so the lane reads no geometry register and its job
+copy needs only the window length and the weight table.
 
 Seeds
 -----
@@ -183,7 +185,10 @@ and the final select, so the pixel sums come 4 cycles after the products.
 The band accumulator holds A for 192 lines by 256 samples, 34 bits each, in 24 single-port
 2,048 x 39 RAM macros. They are banked by line of the group and by depth parity, 8 banks of 3
 macros, so a cycle's reads (one depth parity) never meet the writes of pixels read an odd number of
-cycles earlier (the other parity). Three controls are decoded from the angle on their own: read A
+cycles earlier (the other parity). A gap of an odd number of cycles in the token stream, for
+example when a group waits for its window load or its seeds, can still put a read and a write on
+one bank. The write then waits one cycle in a holding register and leaves in the next, because
+consecutive reads alternate parity. Three controls are decoded from the angle on their own: read A
 when a ≠ 0, write A when a ≠ N - 1, and output when a = N - 1. A one-angle job therefore rounds P
 directly and never touches the accumulator. The next angle reads a pixel long after the previous
 angle wrote it at full size, and for short bands the sequencer starts an angle's first group at

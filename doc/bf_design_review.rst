@@ -73,3 +73,23 @@ finding is kept here with its fix and the test or run that covers it. Case names
        RAM's lanes early, and the next group's first words fetched before it starts.
      - Case ``throughput``, which prints the cycles per frame and the lane utilization over four
        consecutive frames
+   * - 7
+     - Review of the array distribution change. N = 3, L = 8, one band: angle 0's second group ends
+       at cycle T and a late window load starts angle 1's first group at T + 2. Depth 254 of angle 0
+       and depth 0 of angle 1 are both even and meet on the same accumulator banks, one written and
+       one read in the same cycle, so one access of a single-port macro is lost.
+     - major
+     - The accumulator already holds such a write for one cycle in a holding register, and
+       consecutive reads alternate parity, so it always leaves in the next cycle. The architecture
+       now states the rule.
+     - Proof ``formal/bf_sum_acc`` (every read returns the sum last written to its pixel, with a free
+       token stream that has gaps of any length), and the sum unit's bound checker in every test
+   * - 8
+     - Review of the array distribution change. The per-group job copy holds only the window length
+       and the weight table. If a lane formed F |DX| from ``FNUM``, ``ELEM_PITCH``, ``X0`` and
+       ``LINE_PITCH`` of its job port, it would read zeros and weight every pair with entry 0.
+     - minor
+     - None needed in the RTL: the seed unit delivers F |DX| with each seed (``aperture`` in
+       ``bf_seed_t``), and the lane reads no other job field. The architecture now says so.
+     - Cases with a random weight table and F from 1.0 to 7.0 (``tables_rewritten``) and the
+       throughput geometry at F = 1.5 (``throughput``), bit-exact against the model
