@@ -82,8 +82,8 @@ finding is kept here with its fix and the test or run that covers it. Case names
      - The accumulator already holds such a write for one cycle in a holding register, and
        consecutive reads alternate parity, so it always leaves in the next cycle. The architecture
        now states the rule.
-     - Proof ``formal/bf_sum_acc`` (every read returns the sum last written to its pixel, with a free
-       token stream that has gaps of any length), and the sum unit's bound checker in every test
+     - Proof ``formal/bf_sum_acc`` (every read returns the sum last written to its pixel, with group
+       starts at free cycles, so any gap between groups), and the sum unit's bound checker in every test
    * - 8
      - Review of the array distribution change. The per-group job copy holds only the window length
        and the weight table. If a lane formed F |DX| from ``FNUM``, ``ELEM_PITCH``, ``X0`` and
