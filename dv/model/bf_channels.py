@@ -13,8 +13,9 @@ def pulse(t, sigma=PULSE_SIGMA):
     return np.exp(-0.5 * (t / sigma) ** 2) * np.cos(2 * np.pi * t / SAMPLES_PER_PERIOD)
 
 
-def geometry(job, elements=model.ELEMENTS):
+def geometry(job, elements=None):
     """Float geometry of a job exactly as its registers hold it."""
+    elements = elements or model.ELEMENTS
     job = model.stored(job)
     angles = job["angles"]
     return {
@@ -25,8 +26,9 @@ def geometry(job, elements=model.ELEMENTS):
     }
 
 
-def arrivals(job, x, z, elements=model.ELEMENTS):
+def arrivals(job, x, z, elements=None):
     """Arrival time of each target's echo, shape (targets, angles, elements), in samples."""
+    elements = elements or model.ELEMENTS
     g = geometry(job, elements)
     x = np.asarray(x, dtype=np.float64)[:, None, None]
     z = np.asarray(z, dtype=np.float64)[:, None, None]
@@ -35,8 +37,9 @@ def arrivals(job, x, z, elements=model.ELEMENTS):
     return transmit + receive
 
 
-def synthesize(job, x, z, amplitude, elements=model.ELEMENTS, batch=256):
+def synthesize(job, x, z, amplitude, elements=None, batch=256):
     """Float records (angles, elements, record) holding the sum of every target's echo."""
+    elements = elements or model.ELEMENTS
     job = model.stored(job)
     angles, record = job["angles"], job["record"]
     out = np.zeros(angles * elements * record)
@@ -67,8 +70,9 @@ def quantize(signal, peak):
     return np.clip(scaled, -2048, 2047).astype(np.int64), clipped
 
 
-def scene(job, spec, rng, elements=model.ELEMENTS):
+def scene(job, spec, rng, elements=None):
     """Point targets and scatterers of a case's channel description, as float arrays."""
+    elements = elements or model.ELEMENTS
     job = model.stored(job)
     targets = np.array(spec.get("targets", []), dtype=np.float64).reshape(-1, 3)
     count = int(spec.get("scatterers", 0))

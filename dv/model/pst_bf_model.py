@@ -58,6 +58,43 @@ ANGLE_TIME = 0x104
 WEIGHT = 0x200
 ID_VALUE = 0x5042_0100
 CONFIG_VALUE = 0x2040_1080
+ADDRESS_TOP = 1 << 40
+
+# Build parameters of pst_bf_top and their full values
+FULL_SIZES = {"ELEMENTS": 128, "BAND_SAMPLES": 256, "WINDOW_WORDS": 32, "MAX_LINES": 192,
+              "MAX_SAMPLES": 2048}
+SIZES = dict(FULL_SIZES)
+
+
+def parse_sizes(text):
+    """Parameters from "NAME=VALUE ...", full values for the ones not given."""
+    sizes = dict(FULL_SIZES)
+    for item in (text or "").split():
+        name, _, value = item.partition("=")
+        if name not in FULL_SIZES or not value.isdigit():
+            raise ValueError(f"bad size setting '{item}', expected NAME=VALUE with NAME one of "
+                             f"{', '.join(FULL_SIZES)}")
+        sizes[name] = int(value)
+    band = sizes["BAND_SAMPLES"]
+    if band < 16 or band & (band - 1):
+        raise ValueError(f"BAND_SAMPLES {band} is not a power of two of at least 16")
+    if sizes["ELEMENTS"] < 1 or sizes["WINDOW_WORDS"] < 2:
+        raise ValueError("ELEMENTS must be at least 1 and WINDOW_WORDS at least 2")
+    return sizes
+
+
+def configure(sizes):
+    """Model the build with these parameters from here on."""
+    global ELEMENTS, BAND_SAMPLES, WINDOW_MAX, MAX_LINES, MAX_SAMPLES, CONFIG_VALUE
+    SIZES.clear()
+    SIZES.update(sizes)
+    ELEMENTS = sizes["ELEMENTS"]
+    BAND_SAMPLES = sizes["BAND_SAMPLES"]
+    WINDOW_MAX = 16 * sizes["WINDOW_WORDS"]
+    MAX_LINES = sizes["MAX_LINES"]
+    MAX_SAMPLES = sizes["MAX_SAMPLES"]
+    CONFIG_VALUE = ((sizes["WINDOW_WORDS"] & 0xFF) << 24 | (BAND_SAMPLES & 0x3FF) << 14
+                    | GROUP_LINES << 10 | ELEMENTS & 0x3FF)
 
 # Job fields, all plain integers in register units (signed fields as signed values)
 JOB_FIELDS = ("ch_base", "ch_pitch", "angle_stride", "record", "out_base", "out_pitch", "lines",
@@ -137,6 +174,7 @@ def push_refusals(job, queue_level=0, sizes=None):
     max_lines = sizes.get("max_lines", MAX_LINES)
     max_samples = sizes.get("max_samples", MAX_SAMPLES)
     window_max = sizes.get("window_max", WINDOW_MAX)
+    elements = sizes.get("elements", ELEMENTS)
     job = stored(job)
     reasons = []
     if queue_level >= QUEUE_DEPTH:
@@ -175,6 +213,15 @@ def push_refusals(job, queue_level=0, sizes=None):
             reasons.append(f"sin{a}")
         if job["cos"][a] < MIN_COS:
             reasons.append(f"cos{a}")
+
+    # Buffers that would pass the top of the address space, summed without wrapping
+    channel_end = (job["ch_base"] + max(job["angles"] - 1, 0) * job["angle_stride"]
+                   + (elements - 1) * job["ch_pitch"] + 2 * record)
+    if channel_end > ADDRESS_TOP:
+        reasons.append("ch_end")
+    out_end = job["out_base"] + max(job["lines"] - 1, 0) * job["out_pitch"] + 2 * job["samples"]
+    if out_end > ADDRESS_TOP:
+        reasons.append("out_end")
     return reasons
 
 
@@ -210,8 +257,9 @@ def sample_value(words):
     return np.where(raw >= 2048, raw - 4096, raw)
 
 
-def records(job, memory, elements=ELEMENTS):
+def records(job, memory, elements=None):
     """Channel samples of every angle and element as int64, shape (N, E, R)."""
+    elements = elements or ELEMENTS
     job = stored(job)
     out = np.zeros((job["angles"], elements, job["record"]), dtype=np.int64)
     for a in range(job["angles"]):
@@ -231,7 +279,8 @@ def isqrt(values):
     return q
 
 
-def window_start(job, band, angle, band_samples=BAND_SAMPLES):
+def window_start(job, band, angle, band_samples=None):
+    band_samples = band_samples or BAND_SAMPLES
     job = stored(job)
     lines = job["lines"]
     sin = job["sin"][angle]
@@ -242,7 +291,8 @@ def window_start(job, band, angle, band_samples=BAND_SAMPLES):
     return (((lowest >> 21) - 1) >> 4) * 16
 
 
-def element_positions(job, elements=ELEMENTS):
+def element_positions(job, elements=None):
+    elements = elements or ELEMENTS
     return (2 * np.arange(elements, dtype=np.int64) - (elements - 1)) * job["elem_pitch"]
 
 
@@ -295,8 +345,10 @@ def _band_terms(job, lines, k0, k1, elements):
     return xl, zk, rx, weight
 
 
-def beamform(job, channel, elements=ELEMENTS, band_samples=BAND_SAMPLES, chunk_lines=32):
+def beamform(job, channel, elements=None, band_samples=None, chunk_lines=32):
     """Bit-exact output frame and counts of one job; channel is the (N, E, R) sample array."""
+    elements = elements or ELEMENTS
+    band_samples = band_samples or BAND_SAMPLES
     job = stored(job)
     lines, samples, angles = job["lines"], job["samples"], job["angles"]
     record = job["record"]
@@ -361,13 +413,14 @@ def beamform(job, channel, elements=ELEMENTS, band_samples=BAND_SAMPLES, chunk_l
     return Result(frame.astype(np.int16), overflow, saturated, job["tag"], peak)
 
 
-def run(job, memory, elements=ELEMENTS, band_samples=BAND_SAMPLES):
+def run(job, memory, elements=None, band_samples=None):
     return beamform(job, records(job, memory, elements), elements, band_samples)
 
 
 # Double-precision delay-and-sum
-def delay_and_sum(job, channel, elements=ELEMENTS, chunk_lines=32):
+def delay_and_sum(job, channel, elements=None, chunk_lines=32):
     """Float frame with exact delays, linear interpolation and the same apodization and scaling."""
+    elements = elements or ELEMENTS
     job = stored(job)
     lines, samples, angles = job["lines"], job["samples"], job["angles"]
     record = job["record"]

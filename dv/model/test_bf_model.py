@@ -373,6 +373,72 @@ class PushTest(unittest.TestCase):
         job["lines"] = 0x101
         self.assertEqual(model.push_refusals(job), [])
 
+    def test_address_top(self):
+        # Channel records end at CH_BASE + (N - 1) ANGLE_STRIDE + 127 CH_PITCH + 2R
+        job = self.valid()
+        span = job["angle_stride"] + 127 * job["ch_pitch"] + 2 * job["record"]
+        job["ch_base"] = (1 << 40) - span
+        self.assertEqual(model.push_refusals(job), [])
+        job["ch_base"] += 32
+        self.assertEqual(model.push_refusals(job), ["ch_end"])
+
+        # The frame ends at OUT_BASE + (L - 1) OUT_PITCH + 2S, and the line tail does not count
+        job = self.valid()
+        job["lines"] = 3
+        job["out_base"] = (1 << 40) - 2 * job["out_pitch"] - 0x100
+        self.assertEqual(model.push_refusals(job), [])
+        job["out_base"] += 0x100
+        self.assertEqual(model.push_refusals(job), ["out_end"])
+
+        # With 16 elements the same channel base fits again
+        job = self.valid()
+        job["ch_base"] = (1 << 40) - span + 32
+        self.assertEqual(model.push_refusals(job, sizes={"elements": 16}), [])
+
+
+class SizesTest(unittest.TestCase):
+
+    def tearDown(self):
+        model.configure(model.FULL_SIZES)
+
+    def test_parse(self):
+        self.assertEqual(model.parse_sizes(""), model.FULL_SIZES)
+        self.assertEqual(model.parse_sizes(None), model.FULL_SIZES)
+        sizes = model.parse_sizes("ELEMENTS=16 MAX_LINES=64")
+        self.assertEqual((sizes["ELEMENTS"], sizes["MAX_LINES"], sizes["BAND_SAMPLES"]),
+                         (16, 64, 256))
+        for text in ("ELEMENT=16", "ELEMENTS=", "ELEMENTS=x", "BAND_SAMPLES=48"):
+            with self.assertRaises(ValueError, msg=text):
+                model.parse_sizes(text)
+
+    def test_config_register(self):
+        model.configure(model.parse_sizes(""))
+        self.assertEqual(model.CONFIG_VALUE, 0x2040_1080)
+        model.configure(model.parse_sizes("ELEMENTS=16 BAND_SAMPLES=64 WINDOW_WORDS=8"))
+        self.assertEqual(model.CONFIG_VALUE, 8 << 24 | 64 << 14 | 4 << 10 | 16)
+
+    def test_reduced_limits(self):
+        model.configure(model.parse_sizes("ELEMENTS=16 WINDOW_WORDS=8 MAX_LINES=32 "
+                                          "MAX_SAMPLES=512"))
+        job = PushTest().valid()
+        for name, value, reason in (("lines", 33, "lines"), ("lines", 32, None),
+                                    ("samples", 528, "samples"), ("window", 144, "window"),
+                                    ("window", 128, None)):
+            trial = dict(job, **{name: value})
+            self.assertEqual(model.push_refusals(trial), [reason] if reason else [], name)
+
+    def test_reduced_frame(self):
+        # A 16-element build uses elements 0 to 15 at (2e - 15) PE, so the default follows it
+        model.configure(model.parse_sizes("ELEMENTS=16"))
+        job = small_job(lines=4, samples=32, window=64)
+        job["weights"] = [1] * 32
+        rng = np.random.default_rng(3)
+        channel = rng.integers(-2048, 2048, (1, 16, 128))
+        self.assertEqual(model.element_positions(job).tolist(),
+                         [(2 * e - 15) * 64 for e in range(16)])
+        self.assertTrue(np.array_equal(model.beamform(job, channel).frame,
+                                       model.beamform(job, channel, elements=16).frame))
+
 
 def main():
     suite = unittest.defaultTestLoader.loadTestsFromModule(sys.modules[__name__])
