@@ -9,6 +9,7 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+import pst_bf_model as bf_model  # noqa: E402
 from bf_gen import pattern_words  # noqa: E402
 
 BLOCK_BYTES = 256
@@ -71,8 +72,9 @@ def check_region(directory, item, failures):
     tag = item["tag"]
     pitch, lines, samples = item["out_pitch"], item["lines"], item["samples"]
     guard = item["guard"]
+    after = item["guard_after"]
     low = item["out_base"] - guard
-    size = lines * pitch + 2 * guard
+    size = lines * pitch + guard + after
     words = read_dump(directory / item["dump"], low, size)
     fill = pattern_words(low, size // 2)
     expected = np.load(directory / f"expected_{tag}.npy")
@@ -83,8 +85,9 @@ def check_region(directory, item, failures):
     untouched = frame_fill[:, :samples]
 
     # Guards and line tails
+    tail = guard // 2 + lines * pitch // 2
     outside = np.concatenate([words[:guard // 2] != fill[:guard // 2],
-                              words[-guard // 2:] != fill[-guard // 2:],
+                              words[tail:] != fill[tail:],
                               (frame[:, samples:] != frame_fill[:, samples:]).ravel()])
     if outside.any():
         failures.append(f"tag {tag}: {np.count_nonzero(outside)} words written outside the "
@@ -159,7 +162,7 @@ def check_accuracy(directory, item, failures):
     from scipy.signal import hilbert
 
     words = read_dump(directory / item["dump"], item["out_base"] - item["guard"],
-                      item["lines"] * item["out_pitch"] + 2 * item["guard"])
+                      item["lines"] * item["out_pitch"] + item["guard"] + item["guard_after"])
     guard = item["guard"] // 2
     frame = words[guard:guard + item["lines"] * item["out_pitch"] // 2]
     frame = frame.reshape(item["lines"], -1)[:, :item["samples"]].view(np.int16).astype(np.float64)
@@ -227,12 +230,15 @@ def check_throughput(directory, settings, failures):
         failures.append(f"lane utilization {busy:.1%} of the frames' time")
 
 
-def check(case_path, directory):
+def check(case_path, directory, sizes):
     json.loads(Path(case_path).read_text())
     try:
         expected = json.loads((directory / "expected.json").read_text())
     except (OSError, ValueError) as error:
         raise CheckError(f"cannot read expected.json: {error}") from error
+    if expected.get("sizes") != sizes:
+        raise CheckError(f"expected.json was generated for {expected.get('sizes')}, the check "
+                         f"runs for {sizes}")
     failures = []
     check_completions(directory, expected, failures)
     for item in expected["pushes"]:
@@ -249,9 +255,13 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("case")
     parser.add_argument("--out", required=True)
+    parser.add_argument("--sizes", default="",
+                        help='parameters of the build, "NAME=VALUE ..."; empty for the full build')
     args = parser.parse_args()
     try:
-        failures = check(args.case, Path(args.out))
+        sizes = bf_model.parse_sizes(args.sizes)
+        bf_model.configure(sizes)
+        failures = check(args.case, Path(args.out), sizes)
     except (CheckError, OSError, ValueError, KeyError, ImportError) as error:
         print(f"bf_check: FAIL: {error}")
         return 1

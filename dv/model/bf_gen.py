@@ -5,7 +5,9 @@ A case is a JSON object with these keys:
 
   seed        integer seed of every random choice
   testbench   {"latency": cycles, "write_latency": cycles, "stall": percent}, all optional
-  verilator_only  true for full frames, which the build runs in Verilator only
+  size        "full" for a case that needs the full build, which runs in Verilator only. Every
+              other case is generated for the build that --sizes names.
+  description why the case runs at full size, or anything else worth knowing about it
   checks      any of "exact", "accuracy", "throughput" ("exact" is always on)
   throughput  {"start": mark, "end": mark, "frames": count} for the throughput check
   jobs        named register sets, keys as in JOB_DEFAULTS, lengths in samples:
@@ -23,6 +25,7 @@ A case is a JSON object with these keys:
     raw         register fields set after everything else, in register units
     out_tail    bytes of every output line past 2S that must stay untouched
     ch_gap      bytes added to the channel pitch and the angle stride
+    at_top      true to place the channel records so that the last one ends exactly at 2^40
   steps       the program, a list of one-key objects run in order:
     {"push": job, "tag": t, "status": s}   load the job's registers and push it. s is "done"
                                            (default), "read_error", "write_error", "aborted" or
@@ -31,12 +34,17 @@ A case is a JSON object with these keys:
                                            and "abort": true sets the abort bit in the same write.
                                            "overflow": true or false requires the model's overflow
                                            count of the job to be nonzero or zero.
+                                           "out_top": true places the frame so that it ends exactly
+                                           at 2^40 (its pitch must be 2S). "then_write": [addr, data]
+                                           writes a register in the access right after the push.
     {"load": job}                          load the job's registers without a push
     {"refuse": job, "field": f, "value": v, "reason": r}
                                            load the job with one field changed and expect the push
                                            to be refused for reason r (a push_refusals name, or
                                            "queue_full" for an unchanged valid job). The sticky
                                            bit is checked and cleared unless "keep" is true.
+                                           "past_top": "ch" or "out" moves the channel base or the
+                                           frame base one unit past the highest one allowed.
     {"wait": n, "timeout": cycles}         poll until the completion queue holds n entries, by
                                            default for three times the estimate of every job so far
     {"pop": n}                             pop n completions, expected in push order
@@ -48,6 +56,28 @@ A case is a JSON object with these keys:
     {"write_error": {"tag", "line", "band"}}
                                            error on the first burst of that line segment
     {"delay": n}, {"reset": n}, {"reset_apb_first": 1}, {"mark": name}, {"wait_irq": cycles}
+    {"latency": n}, {"write_latency": n}   change the memory's read or write latency from here on
+    {"reset_on": {"traffic": "ar", "aw" or "now", "count": n, "cycles": c, "first_write": [a, d]}}
+                                           reset once n more AR or AW handshakes have happened, with
+                                           that traffic still in flight, then write d to a in the
+                                           first cycle after rst_n rises (an ID read without it)
+    {"hold": tag}                          hold the write response of that push's last burst
+    {"aim": offset, access}                release the held response in a cycle Y and put the
+                                           access's setup phase in Y + offset, where "post" in
+                                           offset stands for the measured latency from the last
+                                           write response to the completion's posting. The access
+                                           is "push": job with "tag" (and "refused": true for a
+                                           refused push), "pop": 1 or "empty", "abort": 1,
+                                           "write": [addr, data], "read": [addr, expect, mask] or
+                                           "none": 1. "expect": ["post", "start:offset"] checks
+                                           right after the access as expect_post and expect_start.
+    {"calibrate_post": 1}                  release the held response, measure that latency by irq
+    {"calibrate_start": 1}                 after a push to an idle block, measure the cycles from
+                                           the start condition to the job's first AR
+    {"expect_post": 1}                     after an aim, check by irq that the completion was posted
+                                           in the aimed cycle. An aim's "start:offset" check finds
+                                           the cycle the next job's start condition held from its
+                                           first AR and compares it with Y + offset.
     {"read": [addr, expect, mask]}, {"write": [addr, data]}, {"poll": [addr, expect, mask, cycles]}
 """
 
@@ -68,9 +98,10 @@ JOB_DEFAULTS = {
     "lines": 16, "samples": 256, "degrees": [0.0], "time": None, "elem_pitch": 2.0,
     "line_pitch": 4 / 3, "x0": None, "z0": 32.0, "fnum": 1.5, "window": "auto", "shift": "auto",
     "peak": 1600, "saturate": False, "weights": "hann", "record": "auto", "record_margin": 32,
-    "channels": {"kind": "random"}, "raw": {}, "out_tail": 256, "ch_gap": 0,
+    "channels": {"kind": "random"}, "raw": {}, "out_tail": 256, "ch_gap": 0, "at_top": False,
 }
 STATUS_CODES = {"done": 0, "read_error": 1, "write_error": 2, "aborted": 3, "reset": None}
+ADDRESS_TOP = 1 << 40
 CHANNEL_BASE = 0x12_4000_0000
 OUT_BASE = 0x34_8000_0000
 REGION_GAP = 0x1_0000
@@ -200,6 +231,28 @@ def channel_words(data, rng):
     return ((data & 0xFFF) | junk).astype(np.uint16)
 
 
+def channel_span(job):
+    """Bytes from the channel base to the end of the last record."""
+    stored = model.stored(job)
+    return ((stored["angles"] - 1) * stored["angle_stride"]
+            + (model.ELEMENTS - 1) * stored["ch_pitch"] + 2 * stored["record"])
+
+
+def frame_span(job):
+    """Bytes from the frame base to the end of the last line's samples."""
+    stored = model.stored(job)
+    return (stored["lines"] - 1) * stored["out_pitch"] + 2 * stored["samples"]
+
+
+def last_write_address(job, out_base):
+    """Start of the last write burst of a job: the last line's last burst of the last band."""
+    stored = model.stored(job)
+    band = (stored["samples"] - 1) // model.BAND_SAMPLES
+    start = out_base + (stored["lines"] - 1) * stored["out_pitch"] + 2 * model.BAND_SAMPLES * band
+    end = out_base + (stored["lines"] - 1) * stored["out_pitch"] + 2 * stored["samples"]
+    return max(start, (end - 1) // 256 * 256)
+
+
 def place_channel(job, settings, data, rng, memory, image):
     """Lay the records out at the job's base with noise in every gap and in guards around them."""
     stored = model.stored(job)
@@ -208,7 +261,8 @@ def place_channel(job, settings, data, rng, memory, image):
     pitch_words = stored["ch_pitch"] // 2
     total = (angles - 1) * stride_words + (model.ELEMENTS - 1) * pitch_words + record
     guard = GUARD_BYTES // 2
-    block = rng.integers(0, 1 << 16, guard + total + guard, dtype=np.int64).astype(np.uint16)
+    after = 0 if settings["at_top"] else guard
+    block = rng.integers(0, 1 << 16, guard + total + after, dtype=np.int64).astype(np.uint16)
     words = channel_words(data, rng)
     for a in range(angles):
         for e in range(model.ELEMENTS):
@@ -259,11 +313,14 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("case")
     parser.add_argument("--out", required=True)
+    parser.add_argument("--sizes", default="",
+                        help='parameters of the build, "NAME=VALUE ..."; empty for the full build')
     args = parser.parse_args()
     started = time.time()
     try:
+        model.configure(model.parse_sizes(args.sizes))
         generate(Path(args.case), Path(args.out))
-    except CaseError as error:
+    except (CaseError, ValueError) as error:
         print(f"bf_gen: {args.case}: {error}")
         return 1
     print(f"bf_gen: {args.case} done in {time.time() - started:.1f} s")
@@ -275,10 +332,14 @@ def generate(case_path, out):
         case = json.loads(case_path.read_text())
     except (OSError, ValueError) as error:
         raise CaseError(f"cannot read case: {error}") from error
-    unknown = set(case) - {"seed", "testbench", "checks", "throughput", "jobs", "steps",
-                           "verilator_only"}
+    unknown = set(case) - {"seed", "testbench", "checks", "throughput", "jobs", "steps", "size",
+                           "description"}
     if unknown:
         raise CaseError(f"unknown case keys {sorted(unknown)}")
+    if case.get("size", "reduced") not in ("full", "reduced"):
+        raise CaseError(f"size must be \"full\" or absent, not {case['size']!r}")
+    if case.get("size") == "full" and model.SIZES != model.FULL_SIZES:
+        raise CaseError("the case needs the full build")
     rng = np.random.default_rng(case.get("seed", 0))
     bench = case.get("testbench", {})
     latency = bench.get("latency", 20)
@@ -294,6 +355,10 @@ def generate(case_path, out):
     for name, spec in case["jobs"].items():
         job, settings = build_job(name, spec, rng)
         job["ch_base"] = next_channel + GUARD_BYTES
+        if settings["at_top"]:
+            job["ch_base"] = ADDRESS_TOP - channel_span(job)
+            if job["ch_base"] % 32:
+                raise CaseError(f"job {name}: a channel base ending at 2^40 is not aligned")
         data, info = make_channel(job, settings, rng)
         if settings["window"] == "tight":
             job["window"] = tight_window(job, data)
@@ -312,7 +377,8 @@ def generate(case_path, out):
         for field, value in settings["raw"].items():
             job[field] = value
         end = place_channel(job, settings, data, rng, memory, image)
-        next_channel = (end + REGION_GAP) & ~0xFFFF
+        if not settings["at_top"]:
+            next_channel = (end + REGION_GAP) & ~0xFFFF
         jobs[name] = {"job": job, "settings": settings, "data": data, "info": info}
         if info["kind"] == "targets":
             print(f"bf_gen: job {name}: {info['clipped']} channel samples clipped")
@@ -321,13 +387,22 @@ def generate(case_path, out):
     pushes = {}
     next_out = OUT_BASE
     for step in case["steps"]:
-        if "push" in step:
+        if "push" in step and not step.get("refused"):
             tag = step["tag"]
             if tag in pushes:
                 raise CaseError(f"tag {tag} pushed twice")
             source = jobs[step["push"]]["job"]
+            if step.get("out_top"):
+                if source["out_pitch"] != 2 * source["samples"]:
+                    raise CaseError(f"tag {tag}: a frame at the top needs a pitch of 2S")
+                base = ADDRESS_TOP - frame_span(source)
+                if base % 256:
+                    raise CaseError(f"tag {tag}: a frame ending at 2^40 is not aligned")
+                pushes[tag] = {"name": step["push"], "out_base": base, "guard_after": 0}
+                continue
             size = source["lines"] * source["out_pitch"]
-            pushes[tag] = {"name": step["push"], "out_base": next_out + GUARD_BYTES}
+            pushes[tag] = {"name": step["push"], "out_base": next_out + GUARD_BYTES,
+                           "guard_after": GUARD_BYTES}
             next_out = (next_out + size + 2 * GUARD_BYTES + REGION_GAP) & ~0xFFFF
 
     # Program
@@ -340,27 +415,107 @@ def generate(case_path, out):
     expected_completions = []
     records = []
     estimate = 0
+    def push(number, step, emit_push):
+        nonlocal estimate
+        tag = step["tag"]
+        entry = jobs[step["push"]]
+        job = dict(entry["job"], tag=tag, out_base=pushes[tag]["out_base"])
+        reasons = model.push_refusals(job)
+        if reasons:
+            raise CaseError(f"step {number}: push of {step['push']} would be refused: {reasons}")
+        status = step.get("status", "done")
+        if status not in STATUS_CODES:
+            raise CaseError(f"step {number}: unknown status {status}")
+        script.load(job)
+        if "mark" in step:
+            script.emit("mark", step["mark"])
+        emit_push()
+        pending.append(tag)
+        records.append({"tag": tag, "name": step["push"], "job": job, "status": status,
+                        "overflow": step.get("overflow")})
+        estimate += estimate_cycles(job, latency, stall)
+
+    def refused_push(job):
+        script.emit("read", f"{model.IRQ_STATUS:03x}", "2", "2")
+        script.write(model.IRQ_STATUS, 2)
+        script.emit("read", f"{model.IRQ_STATUS:03x}", "0", "2")
+
     for number, step in enumerate(case["steps"]):
         key = next(iter(step))
         if key == "push":
-            tag = step["tag"]
-            entry = jobs[step["push"]]
-            job = dict(entry["job"], tag=tag, out_base=pushes[tag]["out_base"])
-            reasons = model.push_refusals(job)
-            if reasons:
-                raise CaseError(f"step {number}: push of {step['push']} would be refused: "
-                                f"{reasons}")
-            status = step.get("status", "done")
-            if status not in STATUS_CODES:
-                raise CaseError(f"step {number}: unknown status {status}")
-            script.load(job)
-            if "mark" in step:
-                script.emit("mark", step["mark"])
-            script.write(model.CONTROL, 3 if step.get("abort") else 1)
-            pending.append(tag)
-            records.append({"tag": tag, "name": step["push"], "job": job, "status": status,
-                            "overflow": step.get("overflow")})
-            estimate += estimate_cycles(job, latency, stall)
+            if "then_write" in step:
+                address, data = step["then_write"]
+
+                def emit_push():
+                    script.emit("push_then_write", f"{address:03x}", f"{data & 0xFFFF_FFFF:x}")
+                    script.shadow[address] = None
+            else:
+                def emit_push():
+                    script.write(model.CONTROL, 3 if step.get("abort") else 1)
+            push(number, step, emit_push)
+        elif key == "aim":
+            offset = str(step["aim"])
+            if "push" in step and step.get("refused"):
+                job = dict(jobs[step["push"]]["job"], tag=step["tag"])
+                if model.push_refusals(job):
+                    raise CaseError(f"step {number}: refused push is invalid, not refused for a "
+                                    "full queue")
+                script.load(job)
+                script.emit("aim", offset, "write_refused", f"{model.CONTROL:03x}", "1")
+                refused_push(job)
+            elif "push" in step:
+                push(number, step, lambda: script.emit("aim", offset, "write",
+                                                       f"{model.CONTROL:03x}", "1"))
+            elif "pop" in step:
+                if step["pop"] == "empty":
+                    expected_completions.append("empty")
+                else:
+                    if not pending:
+                        raise CaseError(f"step {number}: pop with nothing pushed")
+                    expected_completions.append(pending.pop(0))
+                script.emit("aim", offset, "pop")
+            elif "abort" in step:
+                script.emit("aim", offset, "write", f"{model.CONTROL:03x}", "2")
+            elif "write" in step:
+                address, data = step["write"]
+                script.emit("aim", offset, "write", f"{address:03x}", f"{data & 0xFFFF_FFFF:x}")
+                script.shadow[address] = None
+            elif "read" in step:
+                address, expect, mask = step["read"]
+                script.emit("aim", offset, "read", f"{address:03x}", f"{expect:x}", f"{mask:x}")
+            elif "none" in step:
+                script.emit("aim", offset, "none")
+            else:
+                raise CaseError(f"step {number}: aim without an access")
+            for check in step.get("expect", []):
+                name, _, argument = check.partition(":")
+                if name not in ("post", "start") or bool(argument) != (name == "start"):
+                    raise CaseError(f"step {number}: unknown aim check {check}")
+                script.emit(f"expect_{name}", *([argument] if argument else []))
+        elif key == "hold":
+            if step["hold"] not in pushes:
+                raise CaseError(f"step {number}: hold of tag {step['hold']}, never pushed")
+            target = pushes[step["hold"]]
+            address = last_write_address(jobs[target["name"]]["job"], target["out_base"])
+            script.emit("hold_write", f"{address:x}")
+        elif key in ("calibrate_post", "calibrate_start", "expect_post"):
+            script.emit(key)
+        elif key == "reset_on":
+            spec = step["reset_on"]
+            first = spec.get("first_write")
+            tokens = [spec["traffic"], spec.get("count", 1), spec.get("cycles", 4)]
+            if first:
+                tokens += [f"{first[0]:03x}", f"{first[1] & 0xFFFF_FFFF:x}"]
+            else:
+                tokens.append("id")
+            script.emit("reset_on", *tokens)
+            script.reset()
+            if first:
+                script.shadow[first[0]] = first[1] & 0xFFFF_FFFF
+            for tag in pending:
+                if next(r for r in records if r["tag"] == tag)["status"] != "reset":
+                    raise CaseError(f"step {number}: tag {tag} pending at a reset")
+            pending = []
         elif key == "load":
             script.load(jobs[step["load"]]["job"])
         elif key == "refuse":
@@ -371,6 +526,12 @@ def generate(case_path, out):
                     job[step["field"]] = list(value) + job[step["field"]][len(value):]
                 else:
                     job[step["field"]] = value
+            if step.get("past_top") == "ch":
+                job["ch_base"] = ADDRESS_TOP - channel_span(job) + 32
+            elif step.get("past_top") == "out":
+                job["out_base"] = ADDRESS_TOP - frame_span(job) + 256
+            elif "past_top" in step:
+                raise CaseError(f"step {number}: past_top must be ch or out")
             reasons = model.push_refusals(job)
             expect = step["reason"]
             if expect == "queue_full":
@@ -406,6 +567,8 @@ def generate(case_path, out):
             sample = start + 16 * spec["word"]
             if not 0 <= sample < job["record"]:
                 raise CaseError(f"step {number}: read error word outside the record")
+            if not 0 <= spec["element"] < model.ELEMENTS:
+                raise CaseError(f"step {number}: element {spec['element']} is not in the build")
             address = (job["ch_base"] + spec["angle"] * job["angle_stride"]
                        + spec["element"] * job["ch_pitch"] + 2 * sample)
             script.emit("read_error", f"{address:x}")
@@ -413,7 +576,7 @@ def generate(case_path, out):
             spec = step["write_error"]
             job = jobs[pushes[spec["tag"]]["name"]]["job"]
             address = (pushes[spec["tag"]]["out_base"] + spec["line"] * job["out_pitch"]
-                       + 512 * spec["band"])
+                       + 2 * model.BAND_SAMPLES * spec["band"])
             script.emit("write_error", f"{address:x}")
         elif key == "reset":
             script.emit("reset", step["reset"])
@@ -425,12 +588,16 @@ def generate(case_path, out):
         elif key == "reset_apb_first":
             script.emit("reset_apb_first")
             script.reset()
+        elif key in ("latency", "write_latency"):
+            script.emit(key, step[key])
         elif key in ("delay", "wait_irq"):
             script.emit(key, step[key])
         elif key == "mark":
             script.emit("mark", step["mark"])
         elif key == "read":
             address, expect, mask = step["read"]
+            if expect == "config":
+                expect = model.CONFIG_VALUE
             script.emit("read", f"{address:03x}", f"{expect:x}", f"{mask:x}")
         elif key == "write":
             address, data = step["write"]
@@ -444,7 +611,7 @@ def generate(case_path, out):
 
     # Expected frames
     expected = {"checks": sorted(checks), "pushes": [], "completions": [],
-                "throughput": case.get("throughput")}
+                "throughput": case.get("throughput"), "sizes": model.SIZES}
     cache = {}
     for record in records:
         name, job, tag = record["name"], record["job"], record["tag"]
@@ -466,6 +633,7 @@ def generate(case_path, out):
             "tag": tag, "status": record["status"], "out_base": job["out_base"],
             "out_pitch": job["out_pitch"], "lines": job["lines"], "samples": job["samples"],
             "dump": f"out_{tag}.hex", "guard": GUARD_BYTES,
+            "guard_after": pushes[tag]["guard_after"],
             "completion": list(result.completion()), "x0": job["x0"],
             "line_pitch": job["line_pitch"], "z0": job["z0"],
             "targets": entry["info"]["targets"],
@@ -488,7 +656,7 @@ def generate(case_path, out):
     # Dumps, output fills and memory image
     for item in expected["pushes"]:
         low = item["out_base"] - item["guard"]
-        size = item["lines"] * item["out_pitch"] + 2 * item["guard"]
+        size = item["lines"] * item["out_pitch"] + item["guard"] + item["guard_after"]
         image.append((low, pattern_words(low, size // 2)))
         script.emit("dump", f"{low:x}", size, item["dump"])
     script.emit("end")
