@@ -23,6 +23,14 @@ module pst_bf_tb_apb_driver
   logic [9:0] access_address;
   longint unsigned access_start_cycle;
 
+  // Cycle of the last setup phase, and the setup cycle wanted for the next access (0 for the
+  // next free one). An access chained to the one before starts its setup right after that
+  // one's access phase, with PSEL kept high.
+  longint unsigned setup_cycle = 0;
+  longint unsigned setup_at = 0;
+  bit chain_next = 0;
+  bit chained = 0;
+
   initial begin
     apb_psel = 0;
     apb_penable = 0;
@@ -43,12 +51,22 @@ module pst_bf_tb_apb_driver
   task automatic access (input bit write, input logic [9:0] address, input logic [31:0] data,
                          input logic [3:0] strobe, output logic [31:0] read_data,
                          output logic error, output int waits);
+    bit keep = chain_next;
     busy = 1;
     access_address = address;
     access_start_cycle = tb_cycle;
     waits = 0;
+    chain_next = 0;
 
-    @(negedge clk);
+    if (!chained) @(negedge clk);
+    if (setup_at != 0) begin
+      if (tb_cycle + 1 > setup_at)
+        tb_fail($sformatf("APB access aimed at cycle %0d, which had passed at cycle %0d",
+                          setup_at, tb_cycle + 1));
+      while (tb_cycle + 1 < setup_at) @(negedge clk);
+      setup_at = 0;
+    end
+    setup_cycle = tb_cycle + 1;
     apb_psel = 1;
     apb_penable = 0;
     apb_pwrite = write;
@@ -76,8 +94,9 @@ module pst_bf_tb_apb_driver
     error = apb_pslverr;
 
     @(negedge clk);
-    apb_psel = 0;
+    if (!keep) apb_psel = 0;
     apb_penable = 0;
+    chained = keep;
     busy = 0;
     tb_progress();
   endtask
@@ -98,18 +117,21 @@ module pst_bf_tb_apb_driver
 
   // Called just after the falling edge where rst_n rose, so the setup phase is the first cycle
   // after the release
-  task automatic read_first_after_reset(input logic [9:0] address, output logic [31:0] data,
-                                        output logic error, output int waits);
+  task automatic first_after_reset(input bit write, input logic [9:0] address,
+                                   input logic [31:0] value, output logic [31:0] data,
+                                   output logic error, output int waits);
     busy = 1;
     access_address = address;
     access_start_cycle = tb_cycle;
     waits = 0;
+    chained = 0;
+    setup_cycle = tb_cycle + 1;
     apb_psel = 1;
     apb_penable = 0;
-    apb_pwrite = 0;
+    apb_pwrite = write;
     apb_paddr = address;
-    apb_pwdata = $urandom;
-    apb_pstrb = 4'h0;
+    apb_pwdata = write ? value : $urandom;
+    apb_pstrb = write ? 4'hF : 4'h0;
     apb_pprot = 3'h0;
 
     @(negedge clk);
@@ -120,7 +142,7 @@ module pst_bf_tb_apb_driver
       waits++;
       if (waits > WAIT_LIMIT)
         tb_fail($sformatf(
-                "APB read of %03h after reset: PREADY low for %0d access cycles", address, waits));
+                "APB access to %03h after reset: PREADY low for %0d access cycles", address, waits));
       @(posedge clk);
     end
     data  = apb_prdata;

@@ -59,6 +59,7 @@ module pst_bf_tb_axi_memory
   typedef struct packed {
     logic [63:0] ready_cycle;
     logic        error;
+    logic        hold;
   } response_t;
 
   // Settings, changed by the script at any time
@@ -87,6 +88,14 @@ module pst_bf_tb_axi_memory
   int write_bursts = 0;
   int read_errors_given = 0;
   int write_errors_given = 0;
+
+  // One write response can be held back until the testbench releases it, so that its handshake
+  // lands in a cycle of the testbench's choosing
+  longint unsigned hold_address = 0;
+  bit hold_armed = 0;
+  bit release_held = 0;
+  bit held_ready = 0;
+  logic held_presented = 0;
 
   initial begin
     axi_arready = 0;
@@ -170,6 +179,8 @@ module pst_bf_tb_axi_memory
       if (write_queue[0].done == write_queue[0].beats) begin
         response.ready_cycle = cycle + longint'(write_latency);
         response.error = write_queue[0].error;
+        response.hold = hold_armed && longint'(write_queue[0].address) == hold_address;
+        if (response.hold) hold_armed = 0;
         response_queue.push_back(response);
         void'(write_queue.pop_front());
       end
@@ -190,6 +201,10 @@ module pst_bf_tb_axi_memory
       write_queue.delete();
       beat_queue.delete();
       response_queue.delete();
+      hold_armed = 0;
+      release_held = 0;
+      held_ready = 0;
+      held_presented <= 0;
     end else begin
       cycle++;
 
@@ -202,7 +217,9 @@ module pst_bf_tb_axi_memory
       if (axi_awvalid && axi_awready) accept_write_address();
       if (axi_wvalid && axi_wready) beat_queue.push_back('{axi_wdata, axi_wstrb});
       land_write_beats();
-      if (axi_bvalid && axi_bready) void'(response_queue.pop_front());
+      if (axi_bvalid && axi_bready) begin
+        void'(response_queue.pop_front());
+      end
       if (axi_arvalid && axi_arready || axi_rvalid && axi_rready || axi_awvalid && axi_awready ||
           axi_wvalid && axi_wready || axi_bvalid && axi_bready)
         tb_progress();
@@ -232,9 +249,19 @@ module pst_bf_tb_axi_memory
         end
       end
 
-      // Write responses
+      // Write responses. A held response goes out in the cycle after the release.
+      held_ready = response_queue.size() > 0 && response_queue[0].hold &&
+          cycle + 1 >= response_queue[0].ready_cycle;
       if (!(axi_bvalid && !axi_bready)) begin
-        if (response_queue.size() > 0 && cycle + 1 >= response_queue[0].ready_cycle && !stall()) begin
+        held_presented <= response_queue.size() > 0 && response_queue[0].hold && release_held;
+        if (response_queue.size() > 0 && response_queue[0].hold) begin
+          axi_bvalid <= release_held && cycle + 1 >= response_queue[0].ready_cycle;
+          axi_bresp  <= response_queue[0].error ? RESP_SLVERR : RESP_OKAY;
+          if (release_held && response_queue[0].error) write_errors_given++;
+          if (release_held && cycle + 1 < response_queue[0].ready_cycle)
+            tb_fail("held write response released before its latency passed");
+          release_held = 0;
+        end else if (response_queue.size() > 0 && cycle + 1 >= response_queue[0].ready_cycle && !stall()) begin
           axi_bvalid <= 1;
           axi_bresp  <= response_queue[0].error ? RESP_SLVERR : RESP_OKAY;
           if (response_queue[0].error) write_errors_given++;
@@ -245,6 +272,20 @@ module pst_bf_tb_axi_memory
       end
     end
   end
+
+  // Hold the response of the next write burst to this address
+  function automatic void hold_write(longint unsigned address);
+    hold_address = address;
+    hold_armed   = 1;
+  endfunction
+
+  function automatic int unsigned reads_in_flight();
+    return read_queue.size();
+  endfunction
+
+  function automatic int unsigned writes_in_flight();
+    return write_queue.size() + response_queue.size() + beat_queue.size();
+  endfunction
 
   function automatic string pending();
     return $sformatf(

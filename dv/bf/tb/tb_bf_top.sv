@@ -14,6 +14,10 @@ module tb_bf_top
   localparam int POWER_ON_RESET_CYCLES = 8;
   localparam int FIRST_ACCESS_RESET_CYCLES = 4;
   localparam longint unsigned WATCHDOG_CYCLES = 200_000;
+  localparam logic [9:0] REG_CONTROL = 10'h008;
+  localparam longint AIM_LEAD_CYCLES = 4;
+  localparam longint unsigned EVENT_LIMIT_CYCLES = 4000;
+  localparam int AR_HISTORY = 16;
 
   logic clk = 0;
   logic rst_n = 1;
@@ -76,6 +80,23 @@ module tb_bf_top
   string command_text = "none";
   int command_number = 0;
   longint unsigned last_token_cycles = 0;
+
+  // Port events for aimed accesses
+  logic arvalid_q = 0;
+  logic irq_q = 0;
+  longint unsigned ar_rise_cycles[$];
+  longint unsigned irq_rise_cycle = 0;
+  longint unsigned held_cycle = 0;
+  longint unsigned ar_handshakes = 0;
+  longint unsigned aw_handshakes = 0;
+
+  // The aimed write response's cycle, the completion's posting after it and the first AR after a
+  // job's start condition, the latter two measured by the calibrate commands
+  longint unsigned aim_cycle = 0;
+  longint post_latency = 0;
+  longint start_latency = 0;
+  bit post_known = 0;
+  bit start_known = 0;
 
   // Random start: rst_n falls at time 1, so every asynchronous reset sees an edge, and the
   // assertions wait for one rising clock edge in reset
@@ -193,9 +214,52 @@ module tb_bf_top
       .axi_bresp  (axi_bresp)
   );
 
-  // Cycle count and watchdog
+  pst_bf_tb_cover u_cover (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .irq        (irq),
+      .apb_psel   (apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite (apb_pwrite),
+      .apb_paddr  (apb_paddr),
+      .apb_pwdata (apb_pwdata),
+      .apb_pstrb  (apb_pstrb),
+      .apb_prdata (apb_prdata),
+      .apb_pready (apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .axi_arvalid(axi_arvalid),
+      .axi_arready(axi_arready),
+      .axi_araddr (axi_araddr),
+      .axi_arlen  (axi_arlen),
+      .axi_rvalid (axi_rvalid),
+      .axi_rready (axi_rready),
+      .axi_rresp  (axi_rresp),
+      .axi_rlast  (axi_rlast),
+      .axi_awvalid(axi_awvalid),
+      .axi_awready(axi_awready),
+      .axi_awaddr (axi_awaddr),
+      .axi_awlen  (axi_awlen),
+      .axi_wvalid (axi_wvalid),
+      .axi_wready (axi_wready),
+      .axi_bvalid (axi_bvalid),
+      .axi_bready (axi_bready),
+      .axi_bresp  (axi_bresp)
+  );
+
+  // Cycle count, port events and watchdog. Events are labelled with the cycle they were sampled
+  // in, which is also the label of an APB setup phase sampled at the same edge.
   always @(posedge clk) begin
     tb_cycle++;
+    if (axi_arvalid === 1'b1 && arvalid_q !== 1'b1) begin
+      ar_rise_cycles.push_back(tb_cycle);
+      if (ar_rise_cycles.size() > AR_HISTORY) void'(ar_rise_cycles.pop_front());
+    end
+    if (irq === 1'b1 && irq_q !== 1'b1) irq_rise_cycle = tb_cycle;
+    if (axi_bvalid === 1'b1 && axi_bready === 1'b1 && u_memory.held_presented) held_cycle = tb_cycle;
+    if (axi_arvalid === 1'b1 && axi_arready === 1'b1) ar_handshakes++;
+    if (axi_awvalid === 1'b1 && axi_awready === 1'b1) aw_handshakes++;
+    arvalid_q = axi_arvalid;
+    irq_q = irq;
     if (pst_bf_probe_pkg::token_cycles != last_token_cycles) begin
       last_token_cycles = pst_bf_probe_pkg::token_cycles;
       tb_progress();
@@ -275,23 +339,250 @@ module tb_bf_top
   endtask
 
   task automatic reset_then_first_access();
+    @(negedge clk);
+    rst_n = 0;
+    repeat (FIRST_ACCESS_RESET_CYCLES) @(posedge clk);
+    release_then_access(0, REG_ID, '0);
+  endtask
+
+  // rst_n rises at a falling edge and an access starts in the first cycle after it: an ID read,
+  // or a write that the script's later steps depend on
+  task automatic release_then_access(input bit write, input logic [9:0] address,
+                                     input logic [31:0] value);
     logic [31:0] data;
     logic error;
     int waits;
 
     @(negedge clk);
-    rst_n = 0;
-    repeat (FIRST_ACCESS_RESET_CYCLES) @(posedge clk);
-    @(negedge clk);
     rst_n = 1;
-    u_apb.read_first_after_reset(REG_ID, data, error, waits);
-    if (data !== ID_VALUE || error !== 1'b0)
+    u_apb.first_after_reset(write, address, value, data, error, waits);
+    if (!write && (data !== ID_VALUE || error !== 1'b0))
       script_fail($sformatf("ID read %08h with PSLVERR %b, expected %08h", data, error, ID_VALUE));
+    if (write && error !== 1'b0) script_fail("the first write after reset ended with PSLVERR");
     if (waits != 2)
       script_fail($sformatf(
                   "the access that starts in the first cycle after reset completed in access cycle %0d, expected 3",
                   waits + 1
                   ));
+  endtask
+
+  // Reset as soon as the count-th AR or AW handshake from now has happened, while that traffic
+  // is still in flight, then release it with an access in the first cycle after
+  task automatic reset_on_traffic(input string kind, input longint unsigned count,
+                                  input longint unsigned cycles, input bit write,
+                                  input logic [9:0] address, input logic [31:0] value);
+    longint unsigned target;
+    longint unsigned start = tb_cycle;
+    case (kind)
+      "ar": target = ar_handshakes + count;
+      "aw": target = aw_handshakes + count;
+      "now": target = 0;
+      default: script_fail("the traffic must be ar, aw or now");
+    endcase
+    if (kind == "ar") while (ar_handshakes < target) wait_event_cycle(start, "AR handshakes");
+    if (kind == "aw") while (aw_handshakes < target) wait_event_cycle(start, "AW handshakes");
+    @(negedge clk);
+    if (kind == "ar" && u_memory.reads_in_flight() == 0)
+      script_fail("no read burst in flight when the reset asserts");
+    if (kind == "aw" && u_memory.writes_in_flight() == 0)
+      script_fail("no write burst in flight when the reset asserts");
+    tb_info($sformatf("reset with %0d read and %0d write bursts in flight",
+                      u_memory.reads_in_flight(), u_memory.writes_in_flight()));
+    rst_n = 0;
+    for (longint unsigned i = 0; i < cycles; i++) @(posedge clk);
+    release_then_access(write, address, value);
+  endtask
+
+  task automatic wait_event_cycle(input longint unsigned start, input string what);
+    @(negedge clk);
+    if (tb_cycle - start > command_limit)
+      script_fail($sformatf("%s did not come within %0d cycles", what, command_limit));
+  endtask
+
+  // Aimed accesses. The held write response goes out in cycle Y, chosen a few cycles ahead, and
+  // the access's setup phase lies at Y plus the offset, where "post" stands for the measured
+  // cycles from the last write response to the completion's posting.
+  function automatic longint aim_offset(string text);
+    longint unsigned value;
+    bit negative = 0;
+    longint offset = 0;
+    string rest = text;
+    if (rest.len() >= 4 && rest.substr(0, 3) == "post") begin
+      if (!post_known) script_fail("post offset used before calibrate_post");
+      offset = post_latency;
+      rest = rest.len() > 4 ? rest.substr(4, rest.len() - 1) : "";
+    end
+    if (rest.len() == 0) return offset;
+    if (rest[0] == "-" || rest[0] == "+") begin
+      negative = rest[0] == "-";
+      rest = rest.substr(1, rest.len() - 1);
+    end
+    if (!parse_decimal(rest, value)) script_fail($sformatf("bad aim offset '%s'", text));
+    return negative ? offset - longint'(value) : offset + longint'(value);
+  endfunction
+
+  task automatic aim_response(output longint unsigned target);
+    longint unsigned start = tb_cycle;
+    while (!u_memory.held_ready) wait_event_cycle(start, "the held write response");
+    @(negedge clk);
+    target = tb_cycle + AIM_LEAD_CYCLES;
+    held_cycle = 0;
+    aim_cycle = target;
+    fork
+      begin
+        while (tb_cycle + 2 < target) @(negedge clk);
+        u_memory.release_held = 1;
+      end
+    join_none
+  endtask
+
+  task automatic check_aim(input longint unsigned target);
+    longint unsigned start = tb_cycle;
+    while (held_cycle == 0) wait_event_cycle(start, "the released write response");
+    if (held_cycle != target)
+      script_fail($sformatf("the held write response went out in cycle %0d, aimed at %0d",
+                            held_cycle, target));
+    $fdisplay(timing_fd, "aim %0d %0d", target, u_apb.setup_cycle);
+    $fflush(timing_fd);
+  endtask
+
+  task automatic aimed_access(input token_list_t tokens);
+    longint unsigned target;
+    longint offset = aim_offset(tokens[1]);
+    string kind = tokens[2];
+    logic [31:0] data;
+    logic [31:0] overflow;
+    logic [31:0] saturated;
+    logic error;
+    int waits;
+
+    if (offset < -(AIM_LEAD_CYCLES - 3)) script_fail("aim offsets below -1 are not supported");
+    if (kind == "pop") begin
+      expect_arguments(tokens, 2);
+      u_apb.read(REG_COMPLETION_OVERFLOW, overflow);
+      u_apb.read(REG_COMPLETION_SATURATED, saturated);
+    end
+    aim_response(target);
+    if (kind != "none") begin
+      u_apb.setup_at = longint'(target) + offset;
+      case (kind)
+        "write", "write_refused": begin
+          expect_arguments(tokens, 4);
+          apb_write(10'(hex_argument(tokens, 3)), 32'(hex_argument(tokens, 4)), 4'hF,
+                    kind == "write_refused");
+        end
+        "read": begin
+          expect_arguments(tokens, 5);
+          apb_read_expect(10'(hex_argument(tokens, 3)), 32'(hex_argument(tokens, 4)),
+                          32'(hex_argument(tokens, 5)));
+        end
+        "pop": begin
+          u_apb.read(REG_COMPLETION, data);
+          log_completion(data, overflow, saturated);
+        end
+        default: script_fail("aimed access must be write, write_refused, read, pop or none");
+      endcase
+      if (u_apb.setup_cycle != longint'(target) + offset)
+        script_fail($sformatf("setup phase in cycle %0d, aimed at %0d", u_apb.setup_cycle,
+                              longint'(target) + offset));
+    end else begin
+      expect_arguments(tokens, 2);
+    end
+    check_aim(target);
+  endtask
+
+  // The completion is posted in cycle X when irq rises in X + 2, with the completion cause enabled
+  // and the completion queue empty before
+  task automatic wait_irq_rise(input longint unsigned after, output longint unsigned rise);
+    longint unsigned start = tb_cycle;
+    while (!(irq_rise_cycle > after)) begin
+      @(negedge clk);
+      if (tb_cycle - start > EVENT_LIMIT_CYCLES)
+        script_fail($sformatf("irq did not rise within %0d cycles of cycle %0d",
+                              EVENT_LIMIT_CYCLES, after));
+    end
+    rise = irq_rise_cycle;
+  endtask
+
+  task automatic calibrate_post();
+    longint unsigned rise;
+    if (irq !== 1'b0) script_fail("irq must be low before the calibrated completion");
+    aim_response(aim_cycle);
+    check_aim(aim_cycle);
+    wait_irq_rise(aim_cycle, rise);
+    post_latency = longint'(rise - aim_cycle) - 2;
+    post_known = 1;
+    tb_info($sformatf("completion posted %0d cycles after the last write response",
+                      post_latency));
+    $fdisplay(timing_fd, "post_latency %0d", post_latency);
+  endtask
+
+  task automatic expect_post();
+    longint unsigned rise;
+    longint unsigned posted = aim_cycle + longint'(post_latency);
+    wait_irq_rise(aim_cycle, rise);
+    if (rise != posted + 2)
+      script_fail($sformatf(
+                  "irq rose in cycle %0d, so the completion was posted in %0d, not in the aimed cycle %0d",
+                  rise,
+                  rise - 2,
+                  posted
+                  ));
+  endtask
+
+  // First AR of a job against the cycle its start condition held
+  task automatic first_ar_after(input longint unsigned condition, output longint unsigned first);
+    longint unsigned start = tb_cycle;
+    forever begin
+      foreach (ar_rise_cycles[i])
+      if (ar_rise_cycles[i] > condition) begin
+        first = ar_rise_cycles[i];
+        return;
+      end
+      @(negedge clk);
+      if (tb_cycle - start > EVENT_LIMIT_CYCLES)
+        script_fail($sformatf("no AR within %0d cycles of cycle %0d", EVENT_LIMIT_CYCLES,
+                              condition));
+    end
+  endtask
+
+  task automatic calibrate_start();
+    longint unsigned first;
+    longint unsigned condition = u_apb.setup_cycle + 1;
+    first_ar_after(condition, first);
+    start_latency = longint'(first - condition);
+    start_known = 1;
+    tb_info($sformatf("first AR %0d cycles after the start condition", start_latency));
+    $fdisplay(timing_fd, "start_latency %0d", start_latency);
+  endtask
+
+  // The start condition of a job queued before the completion holds in the posting cycle, that
+  // of a job pushed in the posting cycle one cycle later
+  task automatic expect_start(input longint offset);
+    longint unsigned first;
+    longint unsigned condition;
+    if (!start_known) script_fail("expect_start needs calibrate_start");
+    condition = longint'(aim_cycle) + offset;
+    first_ar_after(aim_cycle, first);
+    if (first != condition + longint'(start_latency))
+      script_fail($sformatf(
+                  "first AR in cycle %0d, so the job's start condition held in %0d, not in the aimed %0d",
+                  first,
+                  first - start_latency,
+                  condition
+                  ));
+  endtask
+
+  // Push, then a write whose setup phase follows the push's access phase directly
+  task automatic push_then_write(input logic [9:0] address, input logic [31:0] value);
+    longint unsigned pushed;
+    u_apb.chain_next = 1;
+    apb_write(REG_CONTROL, 32'h1, 4'hF, 0);
+    pushed = u_apb.setup_cycle;
+    apb_write(address, value, 4'hF, 0);
+    if (u_apb.setup_cycle != pushed + 2)
+      script_fail($sformatf("write set up in cycle %0d, the push in %0d", u_apb.setup_cycle,
+                            pushed));
   endtask
 
   task automatic apb_write(input logic [9:0] address, input logic [31:0] data,
@@ -344,6 +635,11 @@ module tb_bf_top
     u_apb.read(REG_COMPLETION_OVERFLOW, overflow);
     u_apb.read(REG_COMPLETION_SATURATED, saturated);
     u_apb.read(REG_COMPLETION, entry);
+    log_completion(entry, overflow, saturated);
+  endtask
+
+  task automatic log_completion(input logic [31:0] entry, input logic [31:0] overflow,
+                                input logic [31:0] saturated);
     if (!entry[31]) begin
       if (entry != 0) script_fail($sformatf("COMPLETION of an empty queue read %08h", entry));
       $fdisplay(completions_fd, "empty");
@@ -443,6 +739,45 @@ module tb_bf_top
         expect_arguments(tokens, 3);
         memory_h.dump({dir, "/", tokens[3]}, longint'(hex_argument(tokens, 1)), decimal_argument(
                       tokens, 2));
+      end
+      "hold_write": begin
+        expect_arguments(tokens, 1);
+        u_memory.hold_write(longint'(hex_argument(tokens, 1)));
+      end
+      "aim": begin
+        if (tokens.size() < 3) script_fail("aim needs an offset and an access");
+        aimed_access(tokens);
+      end
+      "calibrate_post": begin
+        expect_arguments(tokens, 0);
+        calibrate_post();
+      end
+      "calibrate_start": begin
+        expect_arguments(tokens, 0);
+        calibrate_start();
+      end
+      "expect_post": begin
+        expect_arguments(tokens, 0);
+        expect_post();
+      end
+      "expect_start": begin
+        expect_arguments(tokens, 1);
+        expect_start(aim_offset(tokens[1]));
+      end
+      "push_then_write": begin
+        expect_arguments(tokens, 2);
+        push_then_write(10'(hex_argument(tokens, 1)), 32'(hex_argument(tokens, 2)));
+      end
+      "reset_on": begin
+        // reset_on ar|aw|now COUNT CYCLES, then the first access: "id" or ADDR DATA
+        if (tokens.size() == 5 && tokens[4] == "id")
+          reset_on_traffic(tokens[1], decimal_argument(tokens, 2), decimal_argument(tokens, 3), 0,
+                           REG_ID, '0);
+        else begin
+          expect_arguments(tokens, 5);
+          reset_on_traffic(tokens[1], decimal_argument(tokens, 2), decimal_argument(tokens, 3), 1,
+                           10'(hex_argument(tokens, 4)), 32'(hex_argument(tokens, 5)));
+        end
       end
       "end": begin
         expect_arguments(tokens, 0);
