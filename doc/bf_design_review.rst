@@ -26,7 +26,8 @@ finding is kept here with its fix and the test or run that covers it. Case names
      - Each queue entry holds a checked copy of the job parameters, the geometry and both tables,
        taken at the push. The push checks the whole set, including the angle range.
      - Cases ``tables_rewritten`` (four queued jobs, each bit-exact with its own set while the
-       registers are rewritten) and ``refused_pushes`` (each invalid field refused with
+       registers are rewritten), ``collide_write_after_push`` (a geometry or table write in the
+       access right after each push) and ``refused_pushes`` (each invalid field refused with
        ``apb_pslverr``)
    * - 2
      - Five jobs are pushed (four queued and one running) and the interrupt is served late. The
@@ -35,8 +36,9 @@ finding is kept here with its fix and the test or run that covers it. Case names
      - major
      - A job starts only when a completion entry is free. A status bit shows the wait, the job
        queue stays full and further pushes are refused.
-     - Case ``completions_unread``, and the assertion in ``pst_bf_csr_checker`` that nothing is
-       written to a full completion queue, on in every test
+     - Cases ``completions_unread`` and ``collide_push_start`` (a push refused to a full queue in
+       the cycle the waiting job leaves it), and the assertion in ``pst_bf_csr_checker`` that
+       nothing is written to a full completion queue, on in every test
    * - 3
      - N = 1: angle 0 is both first and last. As first it only writes P and the write manager never
        gets data, so the job hangs. As last it reads stale sums from the previous band, job or

@@ -24,20 +24,111 @@ word written in the wrong place or not written shows.
    * - File
      - Contents
    * - ``dv/bf/tb/tb_bf_top.sv``
-     - Clock, reset, the design, the script interpreter, watchdog and dumps
+     - Clock, reset, the design, the script interpreter, watchdog, dumps, port events and aimed
+       accesses
    * - ``dv/bf/tb/pst_bf_tb_apb_driver.sv``
-     - APB requester with write, refused write, read-and-compare and poll
+     - APB requester with write, refused write, read-and-compare and poll, an access placed in a
+       given cycle and an access chained to the one before
    * - ``dv/bf/tb/pst_bf_tb_axi_memory.sv``
      - AXI4 subordinate with read and write latency, random stalls on every channel, error
-       injection by address and reset
+       injection by address, a write response held until released, and reset
+   * - ``dv/bf/tb/pst_bf_tb_cover.sv``
+     - Cover points on the ports and on the testbench's own copy of the job registers
    * - ``dv/checkers/pst_bf_top_checker.sv``
      - Port assertions and the lane utilization counter
    * - ``dv/model/pst_bf_model.py``
      - Reference model: push checks, bit-exact frame and completion, double-precision
-       delay-and-sum
+       delay-and-sum, for the full or a reduced build
    * - ``dv/model/bf_channels.py``
      - Channel data from point targets and scatterers with a Gaussian-windowed pulse at four
        samples per period, exact transmit and receive paths, 12-bit quantization
+
+Reduced build
+-------------
+
+Most cases run on a build with 16 elements, which compiles and runs several times faster than the
+full one. ``tb_bf_top`` takes the parameters of ``pst_bf_top`` (``ELEMENTS``, ``BAND_SAMPLES``,
+``WINDOW_WORDS``, ``MAX_LINES`` and ``MAX_SAMPLES``, full values by default) and hands them to the
+design, and the generator and the checker take the same build as ``--sizes "ELEMENTS=16"``. The
+model then uses E = 16 in the geometry, the push checks and ``CONFIG``. The checker refuses
+expected results that were generated for another build.
+
+A case that measures a target of the full size carries ``"size": "full"`` and runs in Verilator
+only, on the full build. Every other case runs on the reduced build in Verilator and in the
+simulator.
+
+.. list-table:: Cases on the full build
+   :header-rows: 1
+
+   * - Case
+     - Reason
+   * - ``throughput``
+     - Cycles per frame and lane utilization are targets of the full build
+   * - ``full_one_angle``, ``full_eight_angles``
+     - Full 192 x 2,048 frames, against the double-precision delay-and-sum and with eight angles
+   * - ``accuracy_targets``
+     - Point-target accuracy of the full 128-element aperture
+   * - ``geom_far_lateral``
+     - Lines 1,000 samples to one side have nonzero weights only under a 128-element array
+
+Aimed accesses
+--------------
+
+The collision cases need an APB access in the very cycle of an event inside the block. An access
+takes effect at the edge that ends its setup phase, so "an access in cycle X" below means that
+its setup phase is sampled at the end of X. The testbench reaches such a cycle through events at
+the ports whose cycle relations the specification fixes.
+
+* The memory holds back the write response of a job's last burst (the generator knows its address
+  from the write traffic rule) and releases it so that its handshake falls in a cycle Y chosen a
+  few cycles ahead. The access is then placed at Y plus an offset.
+* The completion is posted a fixed number of cycles K after the last write response. The case
+  measures K once (``calibrate_post``) from ``irq``: with only the completion cause enabled and an
+  empty completion queue, ``irq`` rises two cycles after the posting cycle, because
+  ``IRQ_STATUS`` follows the queue from the posting edge and ``irq`` is registered on the
+  previous cycle's values. The same rise then shows that a later aim hit the posting cycle
+  (``expect_post``).
+* The specification lets the next job start in the cycle after the completion is posted, and a
+  job starts in the cycle after its start condition holds. A job that waits in the queue when the
+  completion before it is posted in X therefore meets its start condition in X and leaves the
+  queue at the edge that ends X, and a job pushed in X meets it in X + 1. A job's first AR comes a
+  fixed number of cycles after its start condition, measured once by a push to an idle block
+  (``calibrate_start``), so the first AR shows the cycle in which a job started.
+
+Each aimed case fails when its aim misses: the testbench checks that the held response went out
+in cycle Y and that the setup phase lay where it was aimed, and ``expect_post`` and
+``expect_start`` fail when ``irq`` or the first AR come in another cycle.
+
+.. list-table:: Collisions
+   :header-rows: 1
+
+   * - Case
+     - Requests in one cycle
+     - Outcome checked
+   * - ``collide_push_start``
+     - Push in the cycle the head job leaves the queue, to a full queue and to a queue of three
+     - Refused with ``apb_pslverr`` and the sticky bit, then accepted, queue levels 3 after both,
+       every job bit-exact
+   * - ``collide_completion``
+     - Push to an empty queue in the posting cycle
+     - Accepted, and the new job starts one cycle later than a waiting one would
+   * - ``collide_completion``
+     - ``COMPLETION`` read in the posting cycle, with the queue empty and with one entry
+     - Zero, or the previous head, and the new entry kept in both
+   * - ``collide_completion``
+     - Write-one-to-clear of both ``IRQ_STATUS`` bits in the posting cycle, with
+       ``push_refused`` set
+     - ``push_refused`` cleared and ``completion_pending`` set, since it is read-only
+   * - ``collide_abort_finish``
+     - Abort one cycle before the last write response, and in the posting cycle
+     - Status aborted, and status done with the job's exact counts
+   * - ``collide_abort_last_response``
+     - Abort in the cycle of the last write response, and one cycle before the posting
+     - Status done with the job's exact counts, and the posting not delayed
+   * - ``collide_write_after_push``
+     - A geometry, angle, weight or window write in the access right after a push, since one APB
+       port cannot carry both in one cycle
+     - Every job runs with the values its push copied
 
 Unit testbenches
 ----------------
@@ -67,6 +158,8 @@ Cases
    * - ``small_one_line``, ``small_partial_group``, ``small_short_band``, ``small_s16``,
        ``small_one_angle``
      - One line, a partial last group, a short last band, S = 16, one-angle jobs
+   * - ``angle_counts``
+     - Jobs of four to seven angles, and an abort with reads and writes in flight
    * - ``geom_steer_plus20``, ``geom_steer_minus20``, ``geom_limits``
      - Steering at ±20°, F = 1, z_0 = 16, the largest line pitch
    * - ``geom_record_ends``, ``geom_partial_group_20``, ``geom_window_short``
@@ -75,17 +168,30 @@ Cases
    * - ``geom_far_lateral``
      - Lines about 1,000 samples to one side at -20°, -10° and +15° with the tightest window that
        has no overflow, so that the window start must be exact
+   * - ``address_top_records``, ``address_top_frame``
+     - The last channel record, with the window running past its end, and the output frame each
+       ending exactly at 2^40, bit-exact
+   * - ``address_top_refused``
+     - Pushes whose records or frame pass 2^40 by one unit, or by a sum that wraps in 40 bits, are
+       refused and leave the queue empty
    * - ``accuracy_targets``
      - Point targets and scatterers: envelope peaks within one sample and one line, and the RMS
        difference from the double-precision delay-and-sum within 1 % of the peak
    * - ``error_read_mid_band``, ``error_read_first_window``, ``error_write``, ``error_abort``
      - Each error or abort, then a queued job that runs clean and bit-exact
+   * - ``collide_push_start``, ``collide_completion``, ``collide_abort_finish``,
+       ``collide_abort_last_response``, ``collide_write_after_push``
+     - Same-cycle requests, as listed under Aimed accesses
    * - ``refused_pushes``, ``tables_rewritten``, ``completions_unread``
      - Each push check, tables and geometry rewritten under queued jobs, and completions left
        unread with more jobs than entries
    * - ``reset_traffic``
      - Reset in the middle of a job, register reset values and an APB access in the first cycle
        after reset
+   * - ``reset_in_flight``
+     - Reset with read bursts in flight, with write bursts in flight, and with a full completion
+       queue and a waiting job. Each time the first access after ``rst_n`` rises writes a
+       register of the next job, which is pushed right after and runs bit-exact.
    * - ``backpressure``
      - Stalls on every channel, 200-cycle read latency and slow write responses over several bands
        and angles
@@ -93,6 +199,58 @@ Cases
      - Writes so slow (90 % stalls, 400-cycle responses) that both transpose buffers fill and the
        sequencer must hold groups of the last angle until a buffer is free
 
-Every case runs in Verilator and in the simulator, except the full frames and the throughput case,
-which run in Verilator only, because the targets are measured there and each takes far longer than
-the other cases.
+Cover points
+------------
+
+``pst_bf_tb_cover`` watches the ports and keeps its own copy of the job registers written over
+APB, so a push that is accepted is seen with its angle count, line count and angle table. Its
+cover statements are named ``c_bf_*`` and counted by ``make coverage`` like the tracker's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover points
+     - Event
+     - Cases
+   * - ``c_bf_angles_1`` to ``c_bf_angles_8``
+     - A push accepted with 1 to 8 angles
+     - ``small_one_angle``, ``small_one_line``, ``geom_limits``, ``angle_counts``,
+       ``tables_rewritten``
+   * - ``c_bf_steer_plus_limit``, ``c_bf_steer_minus_limit``
+     - A push with an angle of sin θ = +11,207 or -11,207
+     - ``geom_steer_plus20``, ``geom_steer_minus20``, ``geom_limits``
+   * - ``c_bf_partial_group``
+     - A push with L not a multiple of 4
+     - ``small_partial_group``, ``geom_partial_group_20``
+   * - ``c_bf_window_overflow``, ``c_bf_saturated``
+     - A completion with the overflow flag, a nonzero saturated count
+     - ``geom_window_short``, ``small_s16``, ``error_write``
+   * - ``c_bf_status_read_error``, ``c_bf_status_write_error``, ``c_bf_status_aborted``,
+       ``c_bf_rresp_error``, ``c_bf_bresp_error``, ``c_bf_push_refused``
+     - Each error at its port and in the completion, and a refused push
+     - ``error_read_mid_band``, ``error_read_first_window``, ``error_write``, ``error_abort``,
+       ``refused_pushes``
+   * - ``c_bf_abort_reading``, ``c_bf_abort_writing``, ``c_bf_abort_reading_writing``,
+       ``c_bf_abort_on_last_response``, ``c_bf_abort_no_job``, ``c_bf_abort_with_push``
+     - An abort with only reads, only writes or both in flight, in the cycle of the last write
+       response, with no job, and together with a push
+     - ``collide_abort_finish``, ``collide_abort_last_response``, ``angle_counts``,
+       ``error_abort``
+   * - ``c_bf_job_queue_full``, ``c_bf_job_queue_empty_busy``, ``c_bf_completion_queue_full``,
+       ``c_bf_completion_queue_empty``, ``c_bf_job_waiting``
+     - ``STATUS`` read with each queue full or empty, a ``COMPLETION`` read of an empty queue, a
+       job waiting for a completion entry
+     - ``completions_unread``, ``collide_push_start``, ``reset_in_flight``, ``small_one_line``
+   * - ``c_bf_writes_stalled_reads_in_flight``
+     - AW or W stalled while read bursts are outstanding
+     - ``backpressure``, ``write_backpressure``
+   * - ``c_bf_read_ends_at_top``, ``c_bf_write_ends_at_top``
+     - A read or write burst that ends exactly at 2^40
+     - ``address_top_records``, ``address_top_frame``
+   * - ``c_bf_reset_reads_in_flight``, ``c_bf_reset_writes_in_flight``,
+       ``c_bf_access_at_release``
+     - Reset with reads or writes outstanding, an access in the cycle ``rst_n`` rises
+     - ``reset_in_flight``, ``reset_traffic``
+   * - ``c_bf_write_after_push``, ``c_bf_irq``
+     - A write in the access right after a push, an ``irq`` rise
+     - ``collide_write_after_push``, ``completions_unread``
