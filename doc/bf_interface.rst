@@ -487,13 +487,20 @@ Where requests meet in one cycle the outcomes are these:
    * - Completion posted and job start
      - Not possible, a job starts at the earliest in the cycle after the previous one's completion
    * - W1C of ``push_refused`` and a refused push
-     - The bit stays set
+     - Not possible on one APB port, because both are writes
+   * - Push and completion posted
+     - Both take effect. The push sees the job queue level at the start of the cycle, and the
+       completion enters the completion queue.
+   * - W1C of ``IRQ_STATUS`` and completion posted
+     - ``push_refused`` is cleared, and ``completion_pending`` follows the completion queue, which
+       the write does not touch
    * - Read error and write error
      - The status is read error
    * - Error or abort after another error or abort
      - The first decides the status. A read error and an abort in one cycle give read error, a
        write error and an abort in one cycle give write error.
-   * - Abort or error in the cycle the job would complete
+   * - Abort or error in the cycle of the job's last write response, or later until its
+       completion is posted
      - The job completes with status done, because its last response has returned
 
 Channel data and frames in memory
