@@ -1,13 +1,15 @@
 #!/usr/bin/env python3
-"""One-line RTL faults: draw them into dv/mutants/table.csv, run them, prune the dead rows."""
+"""One-line RTL faults: draw them into a mutant table, run them, re-find moved rows, prune dead ones."""
 
 import argparse
 import concurrent.futures
 import csv
+import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -343,11 +345,18 @@ def default_test(path, unit):
     return " ".join(tests) or f"{BLOCK['test_prefix']}case/*"
 
 
+def is_control(text):
+    return bool(CONTROL_WORDS.search(code_part(text)))
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], int(row["line"])) for row in rows}
     control, datapath = candidate_pools(taken)
-    control_count = args.count // 2
+
+    # Half the table is control logic, so a draw tops up whichever half is short
+    control_rows = sum(1 for row in rows if is_control(row["old"]))
+    control_count = min(args.count, max(0, (len(rows) + args.count) // 2 - control_rows))
     if len(control) < control_count or len(datapath) < args.count - control_count:
         sys.exit(f"too few candidate lines: {len(control)} control, {len(datapath)} datapath")
     picked = shuf(control, control_count) + shuf(datapath, args.count - control_count)
@@ -381,23 +390,81 @@ def copy_tree(target):
             shutil.copy2(source, target / name)
 
 
-def locate(row):
-    """The line number of the row's old text now, near its recorded line, or None if it is gone."""
-    lines = (ROOT / row["file"]).read_text().splitlines()
-    recorded = int(row["line"])
-    matches = [n for n, text in enumerate(lines, 1) if text.strip() == row["old"]]
-    if not matches:
-        return None
-    return min(matches, key=lambda n: abs(n - recorded))
+def file_lines(path):
+    source = ROOT / path
+    return [text.strip() for text in source.read_text().splitlines()] if source.is_file() else []
+
+
+def matches(row):
+    """True when the row's recorded line holds exactly its old text."""
+    lines = file_lines(row["file"])
+    line = int(row["line"]) if row["line"].isdigit() else 0
+    return 0 < line <= len(lines) and lines[line - 1] == row["old"]
+
+
+def full_size_cases():
+    """Cases that run only at the full size, which no mutant run may take."""
+    found = set()
+    for case in (ROOT / BLOCK["cases"]).glob("*.json"):
+        if re.search(r'"size"\s*:\s*"full"', case.read_text()):
+            found.add(f"{BLOCK['test_prefix']}case/{case.stem}")
+    return found
 
 
 def expand_tests(row):
     cases = sorted(p.stem for p in (ROOT / BLOCK["cases"]).glob("*.json"))
     every = f"{BLOCK['test_prefix']}case/*"
+    full = full_size_cases()
     tests = []
     for test in row["test"].split():
-        tests += [f"{BLOCK['test_prefix']}case/{c}" for c in cases] if test == every else [test]
+        if test == every:
+            tests += [t for t in (f"{BLOCK['test_prefix']}case/{c}" for c in cases) if t not in full]
+        else:
+            tests.append(test)
     return tests
+
+
+class Slots:
+    """Job slots of a calling make's job server, or a plain count when there is none.
+
+    Under make -j the script holds one slot of its own and takes a token for every further test
+    or mutant it runs at once, so it shares the cores with the targets beside it.
+    """
+
+    def __init__(self, jobs):
+        self.lock = threading.Lock()
+        self.own_free = True
+        self.read_fd = self.write_fd = None
+        flags = os.environ.get("MAKEFLAGS", "")
+        fifo = re.search(r"--jobserver-auth=fifo:(\S+)", flags)
+        pipe = re.search(r"--jobserver-auth=(\d+),(\d+)", flags)
+        try:
+            if fifo:
+                self.read_fd = self.write_fd = os.open(fifo.group(1), os.O_RDWR)
+            elif pipe:
+                self.read_fd, self.write_fd = int(pipe.group(1)), int(pipe.group(2))
+                os.fstat(self.read_fd)
+                os.fstat(self.write_fd)
+        except OSError:
+            self.read_fd = self.write_fd = None
+        self.shared = self.read_fd is not None
+        self.count = threading.Semaphore(jobs)
+
+    def take(self):
+        self.count.acquire()
+        with self.lock:
+            if self.own_free or not self.shared:
+                self.own_free = False
+                return b""
+        return os.read(self.read_fd, 1)
+
+    def give(self, token):
+        if token:
+            os.write(self.write_fd, token)
+        else:
+            with self.lock:
+                self.own_free = True
+        self.count.release()
 
 
 def run_tests(tree, tests, sim, timeout):
@@ -442,9 +509,7 @@ def run_proof(row, tree):
 
 
 def run_mutant(row, tests, sim, timeout):
-    line = locate(row)
-    if line is None:
-        return "gone", "", row["line"]
+    line = int(row["line"])
     tree = WORK / row["id"]
     copy_tree(tree)
     path = tree / row["file"]
@@ -485,17 +550,47 @@ def run(args):
         print(f"{waivers} mutants are waived by reasoning, at most {MAX_WAIVED} may be")
         failed = True
 
-    # Baseline and time limits
+    # A row runs only where its file, line and text match exactly
+    block = "" if BLOCK is BLOCKS["tracker"] else " --block bf"
+    moved = [row for row in selected if not matches(row)]
+    for row in moved:
+        print(f"{row['id']}: {row['file']}:{row['line']} does not hold its text")
+    if moved:
+        print(f"rows whose line has moved are re-found by: python3 scripts/mutants.py{block} refind")
+        failed = True
+
+    full = full_size_cases()
+    for row in selected:
+        named = sorted(set(expand_tests(row)) & full)
+        if named:
+            print(f"{row['id']}: full-size cases are not run on mutants: {' '.join(named)}")
+            failed = True
+    if failed:
+        print("mutants: the table is not fit to run, no mutant was run")
+        return 1
+
+    # Baseline and time limits, the tests run side by side
     tests = sorted({test for row in selected for test in expand_tests(row)})
     copy_tree(WORK / "base")
     limits, broken = {}, set()
-    for test in tests:
-        start = time.monotonic()
-        verdict = run_tests(WORK / "base", [test], args.sim, args.timeout)[test]
-        limits[test] = max(120, int(4 * (time.monotonic() - start)))
-        if verdict != "PASS":
-            print(f"baseline {args.sim}/{test}: {verdict}")
-            broken.add(test)
+
+    slots = Slots(args.jobs)
+
+    def baseline(test):
+        token = slots.take()
+        try:
+            start = time.monotonic()
+            verdict = run_tests(WORK / "base", [test], args.sim, args.timeout)[test]
+            return test, verdict, time.monotonic() - start
+        finally:
+            slots.give(token)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for test, verdict, seconds in pool.map(baseline, tests):
+            limits[test] = max(120, int(4 * seconds))
+            if verdict != "PASS":
+                print(f"baseline {args.sim}/{test}: {verdict}")
+                broken.add(test)
     if broken:
         print("mutants: the baseline fails, no mutant was run")
         return 1
@@ -505,8 +600,17 @@ def run(args):
         if not row_tests:
             return row, "error", "no test", row["line"]
         timeout = max(limits[test] for test in row_tests)
-        return (row, *run_mutant(row, row_tests, args.sim, timeout))
+        token = slots.take()
+        try:
+            return (row, *run_mutant(row, row_tests, args.sim, timeout))
+        finally:
+            slots.give(token)
 
+    # Longest rows first, so that no worker is left with a long one at the end
+    def cost(row):
+        return sum(limits.get(test, 0) for test in expand_tests(row))
+
+    selected.sort(key=cost, reverse=True)
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, status, detail, line in pool.map(one, selected):
@@ -522,24 +626,64 @@ def run(args):
         writer = csv.writer(handle, lineterminator="\n")
         writer.writerow(["id", "status", "detail"])
         writer.writerows((row["id"], status, detail) for row, status, detail in outcomes)
-    if counts.get("nobuild") or counts.get("gone"):
-        print("rows that do not build or whose line is gone leave the table: "
-              "python3 scripts/mutants.py prune")
+    if counts.get("nobuild"):
+        print(f"rows that do not build leave the table: python3 scripts/mutants.py{block} prune")
     summary = ", ".join(f"{counts.get(s, 0)} {s}" for s in
                         ("killed", "proved", "waived", "survived", "unproved", "timeout", "nobuild",
-                         "gone", "error"))
+                         "error"))
     print(f"mutants: {summary}")
     failed |= any(status not in ("killed", "proved", "waived") for _, status, _ in outcomes)
     return 1 if failed else 0
 
 
+def refind(args):
+    """Moves each row to the one line of its file that holds its text."""
+    rows = read_table()
+    files = design_files().values()
+    failures = 0
+    moved = 0
+    for row in rows:
+        found = [n for n, text in enumerate(file_lines(row["file"]), 1) if text == row["old"]]
+        path = row["file"]
+        if not found:
+            # The text may have gone to another file of the block
+            elsewhere = [(other, n) for other in files if other != row["file"]
+                         for n, text in enumerate(file_lines(other), 1) if text == row["old"]]
+            if len(elsewhere) == 1:
+                path, line = elsewhere[0]
+                found = [line]
+            elif elsewhere:
+                print(f"{row['id']}: text gone from {row['file']} and found in "
+                      f"{len(elsewhere)} places: {' '.join(f'{f}:{n}' for f, n in elsewhere)}")
+                failures += 1
+                continue
+            else:
+                print(f"{row['id']}: text gone from {row['file']}: {row['old']}")
+                failures += 1
+                continue
+        if len(found) > 1:
+            print(f"{row['id']}: text not unique in {path}, lines {' '.join(map(str, found))}")
+            failures += 1
+            continue
+        if (path, str(found[0])) != (row["file"], row["line"]):
+            print(f"{row['id']}: {row['file']}:{row['line']} -> {path}:{found[0]}")
+            row["file"], row["line"] = path, str(found[0])
+            moved += 1
+    write_table(rows)
+    print(f"refind: {len(rows) - failures} rows found, {moved} moved, {failures} failed")
+    return 1 if failures else 0
+
+
 def prune(args):
+    """Drops the rows that did not build in the last run and those whose text is in no file."""
     results = WORK / "results.csv"
     if not results.exists():
         sys.exit("no results to prune by; run make mutants first")
     with results.open(newline="") as handle:
-        dead = {row["id"] for row in csv.DictReader(handle) if row["status"] in ("nobuild", "gone")}
+        dead = {row["id"] for row in csv.DictReader(handle) if row["status"] == "nobuild"}
     rows = read_table()
+    texts = {text for path in design_files().values() for text in file_lines(path)}
+    dead |= {row["id"] for row in rows if row["old"] not in texts}
     kept = [row for row in rows if row["id"] not in dead]
     write_table(kept)
     print(f"removed {len(rows) - len(kept)} rows: {' '.join(sorted(dead)) or 'none'}")
@@ -558,6 +702,8 @@ def main():
     run_parser.add_argument("--sim", default="simulator")
     run_parser.add_argument("--timeout", type=int, default=1200)
     run_parser.set_defaults(action=run)
+    refind_parser = commands.add_parser("refind", help="move each row to the line that holds its text")
+    refind_parser.set_defaults(action=refind)
     prune_parser = commands.add_parser("prune", help="drop rows that did not build or are gone")
     prune_parser.set_defaults(action=prune)
     args = parser.parse_args()
