@@ -86,18 +86,22 @@ CHECKERS := $(filter-out %_bind.sv,$(TRACKER_CHECKERS)) $(filter %_bind.sv,$(TRA
 TB_FILES := $(shell sed -e 's|^\./||' dv/tb/tb.f 2>/dev/null)
 RUN_TEST := scripts/run-test
 
-VL_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-  --build-jobs $(VL_JOBS)
+VL_FLAGS := --cc --exe --main --timing --assert -Wno-fatal --x-assign unique --x-initial unique
 VL_COVERAGE_FLAGS := $(VL_FLAGS) --coverage-line --coverage-user
 
-# The full-size throughput case runs far longer than any other test. Its targets are measured in
-# Verilator, so it runs there alone, starts first, and has a model built for run time: Verilator's
-# slower optimizations, the C++ at -O2, more compile jobs, and X assignments to a fixed value,
-# which leave every assertion in place.
+# Verilator writes the C++ and a make of our own compiles it. Under make -j that make takes its
+# jobs from our job server, so the models and the tests share the cores, and a serial make gives
+# it VL_JOBS jobs. Verilator's own build would join the files into one per job, which leaves a
+# large model on a few long compiles.
+vl_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(VL_JOBS))
+
+# The full-size throughput case runs far longer than any other tracker test. Its targets are
+# measured in Verilator, so it runs there alone, starts first, and has a model built for run time:
+# Verilator's slower optimizations, the C++ at -O2, and X assignments to a fixed value, which
+# leave every assertion in place.
 SPEED_CASES ?= throughput_full
-VL_SPEED_JOBS ?= 4
-VL_SPEED_FLAGS := --binary --timing --assert -Wno-fatal -O3 --x-assign fast --x-initial unique \
-  --build-jobs $(VL_SPEED_JOBS) -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2
+VL_SPEED_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -O3 --x-assign fast --x-initial unique
+VL_SPEED_MAKE := OPT_FAST=-O2 OPT_GLOBAL=-O2
 VL_RUN := +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 all: lint test elab
@@ -105,15 +109,16 @@ all: lint test elab
 help:
 	@echo "lint      Verilator and slang on the full and reduced builds"
 	@echo "test      unit tests and top-level cases in Verilator and the simulator (SIMS=...),"
-	@echo "          the throughput case in Verilator only"
+	@echo "          the full-size throughput and beamformer cases in Verilator only"
 	@echo "elab      synthesis lint: latches, loops, undriven and multiply driven nets"
 	@echo "synth     full-size synthesis at the ASAP7 slow corner with the RAM macros"
 	@echo "formal    every formal/*/*.sby"
-	@echo "coverage  line and branch coverage of the test run in Verilator"
+	@echo "coverage  line and branch coverage of both blocks' tests in Verilator, and cover points"
 	@echo "mutants   mutant runs of the units in UNITS=\"...\""
 	@echo "bf-synth  full-size synthesis of the beamformer at the ASAP7 slow corner"
 	@echo "bf-mutants  beamformer mutant runs of the units in BF_UNITS=\"...\""
 	@echo "bf-test   the beamformer's unit tests and cases only"
+	@echo "ci-times  the targets of CI_TARGETS=\"...\" side by side, with each one's wall time"
 	@echo "pnr       layout of the reduced top, pst_norm and pst_peak at both corners, with their checks"
 
 # Lint
@@ -145,13 +150,14 @@ elab-%:
 
 include dv/bf/bf.mk
 
-# The longest runs start first: the tracker's throughput case and the beamformer's full frames
+# The longest runs start first: the beamformer's full-size cases, whose shared model takes the
+# longest to build, then the tracker's throughput case
 SPEED_RESULTS := $(if $(filter verilator,$(SIMS)),$(SPEED_CASES:%=$(BUILD)/tests/verilator/case/%.result))
-BF_FIRST_RESULTS := $(if $(filter verilator,$(SIMS)),$(BF_VERILATOR_ONLY:%=$(BUILD)/tests/verilator/bf/case/%.result))
-TEST_RESULTS := $(SPEED_RESULTS) $(BF_FIRST_RESULTS) $(filter-out $(SPEED_RESULTS) \
-  $(SPEED_CASES:%=$(BUILD)/tests/simulator/case/%.result),$(call test_results,$(SIMS)))
+TEST_RESULTS := $(BF_FULL_RESULTS) $(SPEED_RESULTS) $(filter-out $(SPEED_RESULTS) \
+  $(SPEED_CASES:%=$(BUILD)/tests/simulator/case/%.result),$(call test_results,$(SIMS))) \
+  $(filter-out $(BF_FULL_RESULTS),$(BF_TEST_RESULTS))
 
-test: $(TEST_RESULTS) $(BF_TEST_RESULTS) | model-test
+test: $(TEST_RESULTS) | model-test
 	@$(RUN_TEST) --summary $(KNOWN_ISSUES) $^
 
 # The reference models' own checks against hand-worked values
@@ -168,15 +174,18 @@ unit_gen = $(if $(wildcard dv/unit/$(1)/gen.py),python3 dv/unit/$(1)/gen.py --ou
 case_gen = python3 dv/model/gen.py dv/tests/cases/$(1).json --out $(2)
 case_check = python3 dv/model/check.py dv/tests/cases/$(1).json --out $(2)
 
-# A model that does not build leaves a status, so each of its tests reports FAIL build
-vl_model = mkdir -p $(@D); \
-  if verilator $(1) -f $(2) --top-module $(3) -Mdir $(@D)/obj > $(@D)/build.log 2>&1; \
-  then echo ok > $@; else echo failed > $@; echo "model build failed: $(@D)/build.log"; fi
+# A model that does not build leaves a status, so each of its tests reports FAIL build.
+# $(call vl_model,FLAGS,FILELIST,TOP,MAKE_VARIABLES)
+vl_model = mkdir -p $(@D); start=$$(date +%s); \
+  if verilator $(1) -f $(2) --top-module $(3) -Mdir $(@D)/obj > $(@D)/build.log 2>&1 && \
+    $(MAKE) --no-print-directory -C $(@D)/obj -f V$(3).mk V$(3) $(vl_jobs) $(4) >> $(@D)/build.log 2>&1; \
+  then echo ok > $@; echo "model $(@D): built in $$(( $$(date +%s) - start )) s"; \
+  else echo failed > $@; echo "model build failed: $(@D)/build.log"; fi
 
 $(BUILD)/filelists/top.f: FORCE
 	@mkdir -p $(@D)
-	@printf '%s\n' '-f $(RTL_F)' $(filter-out $(TB_FILES),$(CHECKERS)) '-f dv/tb/tb.f' > $@.tmp
-	@if cmp -s $@.tmp $@; then rm $@.tmp; else mv $@.tmp $@; fi
+	@tmp=$@.$$$$; printf '%s\n' '-f $(RTL_F)' $(filter-out $(TB_FILES),$(CHECKERS)) '-f dv/tb/tb.f' > $$tmp; \
+	if cmp -s $$tmp $@; then rm $$tmp; else mv $$tmp $@; fi
 
 $(BUILD)/verilator/unit/%/model.status: $(TB_DEPS) $$(wildcard dv/unit/$$*/*)
 	@$(call vl_model,$(VL_FLAGS),dv/unit/$*/tb.f,tb_$*)
@@ -191,7 +200,7 @@ $(BUILD)/coverage/top/model.status: $(BUILD)/filelists/top.f $(TB_DEPS)
 	@$(call vl_model,$(VL_COVERAGE_FLAGS),$<,tb_top)
 
 $(BUILD)/speed/top/model.status: $(BUILD)/filelists/top.f $(TB_DEPS)
-	@$(call vl_model,$(VL_SPEED_FLAGS),$<,tb_top)
+	@$(call vl_model,$(VL_SPEED_FLAGS),$<,tb_top,$(VL_SPEED_MAKE))
 
 $(BUILD)/tests/verilator/unit/%.result: $(BUILD)/verilator/unit/%/model.status
 	@$(RUN_TEST) $@ $* MODEL=$< 'MISSING=$(call unit_missing,$*)' \
@@ -240,10 +249,15 @@ $(BUILD)/tests/simulator/case/%.result: dv/tests/cases/%.json $(BUILD)/filelists
 # Coverage
 
 # The full-size throughput case reaches no line, branch or cover point that the smaller cases miss,
-# and it alone would take longer than all of them, so coverage leaves it out.
+# and it alone would take longer than all of them, so coverage leaves it out. The beamformer's
+# coverage runs its reduced cases on the reduced build, and the lines that only the full size
+# reaches are excluded with their reason.
 COVERAGE_SKIP ?= throughput_full
 COVERAGE_WAIVERS := dv/coverage_waivers.txt
-COVERAGE_RESULTS := $(filter-out $(patsubst %,$(BUILD)/tests/coverage/case/%.result,$(COVERAGE_SKIP)), \
+COVERAGE_PLANS := tracker=doc/testplan.rst beamformer=doc/bf_testplan.rst
+COVERAGE_FILE_LISTS := tracker=$(RTL_F) beamformer=$(BF_RTL_F)
+COVERAGE_RESULTS := $(BF_COVERAGE_RESULTS) \
+  $(filter-out $(patsubst %,$(BUILD)/tests/coverage/case/%.result,$(COVERAGE_SKIP)), \
   $(call test_results,coverage))
 
 # Only the data of this run's tests is merged, so a skipped or removed test leaves nothing behind
@@ -256,7 +270,8 @@ coverage: $(COVERAGE_RESULTS)
 	rm -rf $(BUILD)/coverage/annotated; \
 	verilator_coverage --annotate $(BUILD)/coverage/annotated --annotate-min 1 \
 	  $(BUILD)/coverage/coverage.dat > /dev/null
-	@awk -v min=$(COVERAGE_MIN) -v waivers=$(COVERAGE_WAIVERS) -f scripts/coverage.awk \
+	@awk -v min=$(COVERAGE_MIN) -v waivers=$(COVERAGE_WAIVERS) -v plans="$(COVERAGE_PLANS)" \
+	  -v file_lists="$(COVERAGE_FILE_LISTS)" -f scripts/coverage.awk \
 	  $(BUILD)/coverage/coverage.info $(BUILD)/coverage/coverage.dat
 
 # Formal
@@ -473,8 +488,26 @@ $(GATE_DIR)/%-reset.result: $(NETLIST_BUILD)/$(GATE_DESIGN)/%.v $(GATE_DEPS)
 
 .PHONY: pnr-equivalence pnr-gate
 
+# CI
+
+# The targets run side by side under one job server, so the cores are shared and never
+# oversubscribed, and each one's output is kept apart and printed when it ends
+CI_TARGETS ?= test coverage formal lint elab
+CI_DIR := $(BUILD)/ci
+
+ci-times: $(CI_TARGETS:%=ci-%)
+
+$(CI_TARGETS:%=ci-%): ci-%:
+	@mkdir -p $(CI_DIR)
+	@start=$$(date +%s); code=0; \
+	$(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1 || code=$$?; \
+	echo "$* $$code $$(( $$(date +%s) - start ))" > $(CI_DIR)/$*.time; \
+	cat $(CI_DIR)/$*.log; exit $$code
+
 # Mutants
 
+# Under make -j the script takes its jobs from make's job server (a fifo, which make 4.4 passes to
+# every recipe)
 mutants:
 	python3 scripts/mutants.py run --units "$(UNITS)" --jobs $(MUTANT_JOBS) --sim $(MUTANT_SIM)
 
@@ -493,4 +526,4 @@ clean:
 FORCE:
 
 .PHONY: all help lint elab test model-test coverage formal synth bf-synth $(PHONY_PNR) mutants mutants-draw \
-  bf-mutants bf-mutants-draw clean FORCE
+  bf-mutants bf-mutants-draw ci-times $(CI_TARGETS:%=ci-%) clean FORCE

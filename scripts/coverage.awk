@@ -1,9 +1,102 @@
 # Line and branch coverage of rtl/ from a merged lcov file, and the cover points of a merged
-# coverage data file, with the exclusions listed in the file named by -v waivers=
+# coverage data file, for each block, with the exclusions listed in the file named by -v waivers=.
+# -v file_lists="block=list ..." gives each block's RTL, and -v plans="block=plan ..." the test
+# plan whose cover point tables name the points that block must have.
 
 function fail_waiver(message) {
   printf "%s: %s\n", waivers, message
   bad_waivers++
+}
+
+function fail_input(message) {
+  printf "coverage: %s\n", message
+  bad_inputs++
+}
+
+# Blocks in the order given, each with its RTL files
+function read_file_lists(    count, pair, i, parts, entry, status) {
+  count = split(file_lists, pair, " ")
+  for (i = 1; i <= count; i++) {
+    split(pair[i], parts, "=")
+    if (!((parts[1]) in block_seen)) {
+      block_seen[parts[1]] = 1
+      blocks[++nblocks] = parts[1]
+    }
+    while ((status = (getline entry < parts[2])) > 0) {
+      sub(/\/\/.*/, "", entry)
+      gsub(/^[ \t]+|[ \t]+$/, "", entry)
+      if (entry == "" || entry ~ /^[-+]/)
+        continue
+      in_block[parts[1] SUBSEP entry] = 1
+    }
+    if (status < 0)
+      fail_input(parts[2] " cannot be read")
+    close(parts[2])
+  }
+}
+
+# The cover point tables of a test plan: the first column of every list-table whose first header
+# cell is "Cover point" or "Cover points". A range such as ``c_x_1`` to ``c_x_8`` names each one.
+function read_plan(block, plan,    status, entry, table, header, first_cell, cell, name, first, last, stem, n) {
+  table = 0
+  while ((status = (getline entry < plan)) > 0) {
+    if (entry ~ /^\.\. list-table::/) {
+      table = 1
+      header = 1
+      continue
+    }
+    if (entry ~ /^[^ \t]/) {
+      table = 0
+      continue
+    }
+    if (!table)
+      continue
+
+    # A first cell may go on over more lines, indented to its text
+    if (entry ~ /^   \* - /) {
+      first_cell = 1
+    } else if (!(first_cell && entry ~ /^       [^ ]/)) {
+      first_cell = 0
+      continue
+    }
+    cell = entry
+    sub(/^   \* - |^       /, "", cell)
+    if (header) {
+      header = 0
+      table = (cell ~ /^Cover points?$/) ? 2 : 0
+      continue
+    }
+    while (match(cell, /``c_[A-Za-z0-9_]+``( to ``c_[A-Za-z0-9_]+``)?/)) {
+      name = substr(cell, RSTART + 2, RLENGTH - 4)
+      cell = substr(cell, RSTART + RLENGTH)
+      if (name ~ /`` to ``/) {
+        first = name
+        sub(/``.*/, "", first)
+        last = name
+        sub(/.*``/, "", last)
+        stem = first
+        sub(/[0-9]+$/, "", stem)
+        if (substr(last, 1, length(stem)) != stem || first !~ /[0-9]$/ || last !~ /[0-9]$/) {
+          fail_input(plan ": cannot read the range " first " to " last)
+          continue
+        }
+        for (n = substr(first, length(stem) + 1) + 0; n <= substr(last, length(stem) + 1) + 0; n++)
+          add_expected(stem n, block)
+      } else {
+        add_expected(name, block)
+      }
+    }
+  }
+  if (status < 0)
+    fail_input(plan " cannot be read")
+  close(plan)
+}
+
+function add_expected(name, block) {
+  if (!(name in expected_block)) {
+    expected[++nexpected] = name
+    expected_block[name] = block
+  }
 }
 
 BEGIN {
@@ -31,6 +124,17 @@ BEGIN {
   }
   if (status < 0)
     fail_waiver("cannot be read")
+
+  read_file_lists()
+  if (nblocks == 0)
+    fail_input("no block given (-v file_lists=)")
+  count = split(plans, pair, " ")
+  for (i = 1; i <= count; i++) {
+    split(pair[i], parts, "=")
+    if (!(parts[1] in block_seen))
+      fail_input("test plan " parts[2] " names no known block " parts[1])
+    read_plan(parts[1], parts[2])
+  }
 }
 
 # lcov: line and branch points of each file
@@ -90,16 +194,23 @@ lcov && rtl && /^BRDA:/ {
     branches_hit[file]++
 }
 
-# Coverage data: user points, summed by name over instances and tests
+# Coverage data: user points, summed by name over instances and tests. A point belongs to the
+# block whose testbench or checkers hold it.
 !lcov && /^C '/ && index($0, "\001t\002user") {
   name = $0
   sub(/.*\001o\002/, "", name)
   sub(/\001.*/, "", name)
+  source = $0
+  sub(/.*\001f\002/, "", source)
+  sub(/\001.*/, "", source)
   hits = $0
   sub(/.*' /, "", hits)
   if (!(name in cover_hits)) {
     covers[++ncovers] = name
     cover_hits[name] = 0
+    cover_block[name] = (source ~ /(^|\/)(dv\/bf\/|dv\/checkers\/pst_bf_)/) ? "beamformer" : "tracker"
+    if (name in expected_block)
+      cover_block[name] = expected_block[name]
   }
   cover_hits[name] += hits
 }
@@ -109,27 +220,35 @@ function percent(hit, all) {
 }
 
 END {
-  printf "%-32s %17s %17s %9s\n", "file", "lines", "branches", "excluded"
+  printf "%-32s %-10s %17s %17s %9s\n", "file", "block", "lines", "branches", "excluded"
   for (i = 1; i <= nfiles; i++) {
     f = files[i]
-    printf "%-32s %6d/%-5d %3.0f%% %6d/%-5d %3.0f%% %9d\n", f, lines_hit[f], lines[f],
+    owners = ""
+    for (b = 1; b <= nblocks; b++) {
+      if (!((blocks[b] SUBSEP f) in in_block))
+        continue
+      owners = owners (owners == "" ? "" : ",") blocks[b]
+      block_files[blocks[b]]++
+      block_lines[blocks[b]] += lines[f]
+      block_lines_hit[blocks[b]] += lines_hit[f]
+      block_branches[blocks[b]] += branches[f]
+      block_branches_hit[blocks[b]] += branches_hit[f]
+    }
+    if (owners == "") {
+      owners = "none"
+      fail_input(f " is in no block's file list")
+    }
+    printf "%-32s %-10s %6d/%-5d %3.0f%% %6d/%-5d %3.0f%% %9d\n", f, owners, lines_hit[f], lines[f],
       percent(lines_hit[f], lines[f]), branches_hit[f], branches[f],
       percent(branches_hit[f], branches[f]), lines_waived[f] + branches_waived[f]
-    total_lines += lines[f]
-    total_lines_hit += lines_hit[f]
-    total_branches += branches[f]
-    total_branches_hit += branches_hit[f]
   }
-  line_share = percent(total_lines_hit, total_lines)
-  branch_share = percent(total_branches_hit, total_branches)
-  printf "coverage: lines %.1f%% (%d/%d), branches %.1f%% (%d/%d), target %d%%\n", line_share,
-    total_lines_hit, total_lines, branch_share, total_branches_hit, total_branches, min
 
   print ""
-  printf "%-36s %12s\n", "cover point", "hits"
+  printf "%-36s %-10s %12s\n", "cover point", "block", "hits"
   for (i = 1; i <= ncovers; i++) {
     name = covers[i]
     verdict = "hit"
+    block_covers[cover_block[name]]++
     if (name in waived_cover) {
       w = waived_cover[name]
       used[w] = 1
@@ -140,10 +259,18 @@ END {
     } else if (cover_hits[name] == 0) {
       verdict = "MISSED"
       missed++
+      block_missed[cover_block[name]]++
     }
-    printf "%-36s %12d %s\n", name, cover_hits[name], verdict
+    printf "%-36s %-10s %12d %s\n", name, cover_block[name], cover_hits[name], verdict
   }
-  printf "cover points: %d, %d missed\n", ncovers, missed
+  for (i = 1; i <= nexpected; i++) {
+    name = expected[i]
+    if (name in cover_hits)
+      continue
+    printf "%-36s %-10s %12s MISSING from the testbench\n", name, expected_block[name], "-"
+    absent++
+    block_absent[expected_block[name]]++
+  }
 
   print ""
   for (w = 1; w <= nwaivers; w++) {
@@ -154,6 +281,20 @@ END {
       fail_waiver("'" waived[w] "' is covered, so its exclusion no longer holds")
   }
 
-  if (nfiles == 0 || ncovers == 0 || line_share < min || branch_share < min || missed || bad_waivers)
+  print ""
+  short = 0
+  for (b = 1; b <= nblocks; b++) {
+    name = blocks[b]
+    line_share = percent(block_lines_hit[name], block_lines[name])
+    branch_share = percent(block_branches_hit[name], block_branches[name])
+    printf "coverage %s: lines %.1f%% (%d/%d), branches %.1f%% (%d/%d), target %d%%; " \
+      "cover points %d, %d missed, %d missing\n", name, line_share, block_lines_hit[name],
+      block_lines[name], branch_share, block_branches_hit[name], block_branches[name], min,
+      block_covers[name], block_missed[name], block_absent[name]
+    if (!block_files[name] || !block_covers[name] || line_share < min || branch_share < min)
+      short++
+  }
+
+  if (nfiles == 0 || short || missed || absent || bad_waivers || bad_inputs)
     exit 1
 }

@@ -6,7 +6,7 @@ BF_TB_F := dv/bf/tb/tb.f
 BF_CASE_DIR := dv/tests/cases/bf
 
 # The testbench's cycle watchdog catches a hung case, so this wall-clock limit only stops a
-# runaway. Four full frames take about 20 minutes in Verilator on a loaded machine.
+# runaway
 BF_CASE_TIMEOUT ?= 7200
 
 # The generic FIFO is shared with the tracker, so its checker comes along
@@ -20,18 +20,29 @@ BF_MODEL_DEPS := $(wildcard dv/model/bf_*.py dv/model/pst_bf_*.py)
 BF_UNIT_TESTS := $(patsubst dv/bf/unit/%/,%,$(sort $(dir $(wildcard dv/bf/unit/*/))))
 BF_CASES := $(basename $(notdir $(wildcard $(BF_CASE_DIR)/*.json)))
 
-# Full frames carry "verilator_only": true. The targets are measured in Verilator, and a frame
-# takes far longer in the simulator.
-BF_VERILATOR_ONLY := $(basename $(notdir $(shell grep -lE '"verilator_only"[[:space:]]*:[[:space:]]*true' \
+# Sizes
+#
+# A case that measures a figure of the full design carries "size": "full" and runs on 128 lanes in
+# Verilator only. Every other case runs on 16 lanes, the other sizes left full, in Verilator and
+# the simulator. The generator and checker take the same sizes as the testbench.
+BF_SIZES ?= ELEMENTS=16
+BF_FIRST_CASES ?= throughput full_eight_angles
+bf_full_found := $(basename $(notdir $(shell grep -lE '"size"[[:space:]]*:[[:space:]]*"full"' \
   $(wildcard $(BF_CASE_DIR)/*.json) /dev/null)))
+BF_FULL_CASES := $(foreach c,$(BF_FIRST_CASES),$(filter $(c),$(bf_full_found))) \
+  $(filter-out $(BF_FIRST_CASES),$(bf_full_found))
+BF_REDUCED_CASES := $(filter-out $(BF_FULL_CASES),$(BF_CASES))
 
 bf_sims = $(or $(SIMS),verilator simulator)
-bf_cases_in = $(if $(filter simulator,$(1)),$(filter-out $(BF_VERILATOR_ONLY),$(BF_CASES)),$(BF_CASES))
+bf_cases_in = $(if $(filter verilator,$(1)),$(BF_CASES),$(BF_REDUCED_CASES))
 BF_TEST_RESULTS = $(foreach s,$(bf_sims), \
   $(foreach t,$(BF_UNIT_TESTS),$(BUILD)/tests/$(s)/bf/unit/$(t).result) \
   $(foreach t,$(call bf_cases_in,$(s)),$(BUILD)/tests/$(s)/bf/case/$(t).result))
+BF_FULL_RESULTS = $(if $(filter verilator,$(bf_sims)),$(BF_FULL_CASES:%=$(BUILD)/tests/verilator/bf/case/%.result))
+BF_COVERAGE_RESULTS = $(BF_UNIT_TESTS:%=$(BUILD)/tests/coverage/bf/unit/%.result) \
+  $(BF_REDUCED_CASES:%=$(BUILD)/tests/coverage/bf/case/%.result)
 
-bf-test: $$(BF_TEST_RESULTS)
+bf-test: $$(BF_FULL_RESULTS) $$(filter-out $$(BF_FULL_RESULTS),$$(BF_TEST_RESULTS))
 	@$(RUN_TEST) --summary $(KNOWN_ISSUES) $^
 
 # Unit benches, named after their unit with or without the pst_bf_ prefix
@@ -42,32 +53,65 @@ bf_unit_checkers = $(wildcard $(foreach k,checker bind,dv/checkers/pst_bf_$(call
 bf_unit_missing = $(filter-out $(shell sed -e 's|^\./||' dv/bf/unit/$(1)/tb.f 2>/dev/null), \
   $(call bf_unit_checkers,$(1)))
 bf_unit_gen = $(if $(wildcard dv/bf/unit/$(1)/gen.py),python3 dv/bf/unit/$(1)/gen.py --out $(2) --seed $(SEED))
-bf_case_gen = python3 dv/model/bf_gen.py $(BF_CASE_DIR)/$(1).json --out $(2)
-bf_case_check = python3 dv/model/bf_check.py $(BF_CASE_DIR)/$(1).json --out $(2)
+
+# $(call bf_case_gen,CASE,OUT,SIZES) and the same for the checker
+bf_case_gen = python3 dv/model/bf_gen.py $(BF_CASE_DIR)/$(1).json --out $(2) --sizes "$(3)"
+bf_case_check = python3 dv/model/bf_check.py $(BF_CASE_DIR)/$(1).json --out $(2) --sizes "$(3)"
+
+# The simulator takes the sizes as a sixth argument of sim_run and a third of sim_build. A macro
+# that does not read them would run the full design on a reduced case, so the case fails instead.
+bf_sim_sized := $(and $(findstring $$(6),$(value sim_run)),$(findstring $$(3),$(value sim_build)))
+bf_sim_missing = $(if $(bf_sim_sized),,the simulator macros of tools/tools.mk take no parameters)
 
 $(BUILD)/filelists/bf_top.f: FORCE
 	@mkdir -p $(@D)
-	@printf '%s\n' '-f $(BF_RTL_F)' $(BF_CHECKERS) '-f $(BF_TB_F)' > $@.tmp
-	@if cmp -s $@.tmp $@; then rm $@.tmp; else mv $@.tmp $@; fi
+	@tmp=$@.$$$$; printf '%s\n' '-f $(BF_RTL_F)' $(BF_CHECKERS) '-f $(BF_TB_F)' > $$tmp; \
+	if cmp -s $$tmp $@; then rm $$tmp; else mv $$tmp $@; fi
 
-# One Verilator model of the top serves every case. Its 128 lanes give some 100 MB of C++, which
-# takes over an hour to compile at the default optimization, so the model is compiled at -O1 and
-# its run-once code at -O0. Cycle counts do not depend on it.
-# Its C++ is split into small functions so that many compiler jobs share it.
-BF_VL_JOBS ?= 8
-BF_VL_FLAGS = $(VL_FLAGS) --build-jobs $(BF_VL_JOBS) --output-split-cfuncs 800 \
-  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+# Verilator models
+#
+# The reduced model serves every functional case, and a coverage build of it the coverage run.
+# The full model runs only the cases of the full size and is built once for all of them. Its 128
+# lanes give some 100 MB of C++ and the reduced model's 16 lanes some 18 MB, in functions so large
+# that the default -Os takes far longer than the runs save. So every model of the top is split into
+# small functions and compiled at -O1, with its run-once code at -O0.
+BF_VL_SPLIT := --output-split-cfuncs 800
+BF_VL_MAKE := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+BF_VL_SIZES := $(addprefix -G,$(BF_SIZES))
+BF_VL_FLAGS = $(VL_FLAGS) $(BF_VL_SIZES) $(BF_VL_SPLIT)
+BF_VL_COVERAGE_FLAGS = $(VL_COVERAGE_FLAGS) $(BF_VL_SIZES) $(BF_VL_SPLIT)
+
+# On a busy machine the throughput case ran longer on two model threads than on one, so the full
+# model runs on one thread and its cases run side by side instead
+BF_FULL_THREADS ?= 1
+BF_FULL_VL_FLAGS = $(VL_FLAGS) --threads $(BF_FULL_THREADS) $(BF_VL_SPLIT)
 
 $(BUILD)/verilator/bf/top/model.status: $(BUILD)/filelists/bf_top.f $(BF_TB_DEPS)
-	@$(call vl_model,$(BF_VL_FLAGS),$<,tb_bf_top)
+	@$(call vl_model,$(BF_VL_FLAGS),$<,tb_bf_top,$(BF_VL_MAKE))
+
+$(BUILD)/verilator/bf/full/model.status: $(BUILD)/filelists/bf_top.f $(BF_TB_DEPS)
+	@$(call vl_model,$(BF_FULL_VL_FLAGS),$<,tb_bf_top,$(BF_VL_MAKE))
+
+$(BUILD)/coverage/bf/top/model.status: $(BUILD)/filelists/bf_top.f $(BF_TB_DEPS)
+	@$(call vl_model,$(BF_VL_COVERAGE_FLAGS),$<,tb_bf_top,$(BF_VL_MAKE))
 
 $(BUILD)/verilator/bf/unit/%/model.status: $(BF_TB_DEPS) $$(wildcard dv/bf/unit/$$*/*)
 	@$(call vl_model,$(VL_FLAGS),dv/bf/unit/$*/tb.f,tb_$*)
+
+$(BUILD)/coverage/bf/unit/%/model.status: $(BF_TB_DEPS) $$(wildcard dv/bf/unit/$$*/*)
+	@$(call vl_model,$(VL_COVERAGE_FLAGS),dv/bf/unit/$*/tb.f,tb_$*)
+
+# Unit tests
 
 $(BUILD)/tests/verilator/bf/unit/%.result: $(BUILD)/verilator/bf/unit/%/model.status
 	@$(RUN_TEST) $@ $* MODEL=$< 'MISSING=$(call bf_unit_missing,$*)' \
 	  'GEN=$(call bf_unit_gen,$*,$(basename $@))' \
 	  'SIM=$(<D)/obj/Vtb_$* +dir=$(basename $@) $(VL_RUN)'
+
+$(BUILD)/tests/coverage/bf/unit/%.result: $(BUILD)/coverage/bf/unit/%/model.status
+	@$(RUN_TEST) $@ $* MODEL=$< 'MISSING=$(call bf_unit_missing,$*)' \
+	  'GEN=$(call bf_unit_gen,$*,$(basename $@))' \
+	  'SIM=$(<D)/obj/Vtb_$* +dir=$(basename $@) $(VL_RUN) +verilator+coverage+file+$(basename $@)/coverage.dat'
 
 $(BUILD)/tests/simulator/bf/unit/%.result: $(BF_TB_DEPS) $$(wildcard dv/bf/unit/$$*/*)
 	@$(RUN_TEST) $@ $* 'MISSING=$(call bf_unit_missing,$*)' \
@@ -75,18 +119,35 @@ $(BUILD)/tests/simulator/bf/unit/%.result: $(BF_TB_DEPS) $$(wildcard dv/bf/unit/
 	  'GEN=$(call bf_unit_gen,$*,$(basename $@))' \
 	  'SIM=$(call sim_run,dv/bf/unit/$*/tb.f,tb_$*,$(SEED),$(call bf_unit_dut,$*),+dir=$(basename $@))'
 
+# Cases
+
 $(BUILD)/tests/verilator/bf/case/%.result: $(BF_CASE_DIR)/%.json \
   $(BUILD)/verilator/bf/top/model.status $(BF_MODEL_DEPS)
 	@TEST_TIMEOUT=$(BF_CASE_TIMEOUT) $(RUN_TEST) $@ $* MODEL=$(BUILD)/verilator/bf/top/model.status \
-	  'GEN=$(call bf_case_gen,$*,$(basename $@))' \
+	  'GEN=$(call bf_case_gen,$*,$(basename $@),$(BF_SIZES))' \
 	  'SIM=$(BUILD)/verilator/bf/top/obj/Vtb_bf_top +dir=$(basename $@) $(VL_RUN)' \
-	  'CHECK=$(call bf_case_check,$*,$(basename $@))'
+	  'CHECK=$(call bf_case_check,$*,$(basename $@),$(BF_SIZES))'
+
+$(BF_FULL_CASES:%=$(BUILD)/tests/verilator/bf/case/%.result): $(BUILD)/tests/verilator/bf/case/%.result: \
+  $(BF_CASE_DIR)/%.json $(BUILD)/verilator/bf/full/model.status $(BF_MODEL_DEPS)
+	@TEST_TIMEOUT=$(BF_CASE_TIMEOUT) $(RUN_TEST) $@ $* MODEL=$(BUILD)/verilator/bf/full/model.status \
+	  'GEN=$(call bf_case_gen,$*,$(basename $@),)' \
+	  'SIM=$(BUILD)/verilator/bf/full/obj/Vtb_bf_top +dir=$(basename $@) $(VL_RUN)' \
+	  'CHECK=$(call bf_case_check,$*,$(basename $@),)'
+
+$(BUILD)/tests/coverage/bf/case/%.result: $(BF_CASE_DIR)/%.json \
+  $(BUILD)/coverage/bf/top/model.status $(BF_MODEL_DEPS)
+	@TEST_TIMEOUT=$(BF_CASE_TIMEOUT) $(RUN_TEST) $@ $* MODEL=$(BUILD)/coverage/bf/top/model.status \
+	  'GEN=$(call bf_case_gen,$*,$(basename $@),$(BF_SIZES))' \
+	  'SIM=$(BUILD)/coverage/bf/top/obj/Vtb_bf_top +dir=$(basename $@) $(VL_RUN) +verilator+coverage+file+$(basename $@)/coverage.dat' \
+	  'CHECK=$(call bf_case_check,$*,$(basename $@),$(BF_SIZES))'
 
 $(BUILD)/tests/simulator/bf/case/%.result: $(BF_CASE_DIR)/%.json $(BUILD)/filelists/bf_top.f \
   $(BF_TB_DEPS) $(BF_MODEL_DEPS)
-	@TEST_TIMEOUT=$(BF_CASE_TIMEOUT) $(RUN_TEST) $@ $* 'BUILD=$(call sim_build,$(BUILD)/filelists/bf_top.f,tb_bf_top)' \
-	  'GEN=$(call bf_case_gen,$*,$(basename $@))' \
-	  'SIM=$(call sim_run,$(BUILD)/filelists/bf_top.f,tb_bf_top,$(SEED),$(BF_TOP),+dir=$(basename $@))' \
-	  'CHECK=$(call bf_case_check,$*,$(basename $@))'
+	@TEST_TIMEOUT=$(BF_CASE_TIMEOUT) $(RUN_TEST) $@ $* 'UNSUPPORTED=$(bf_sim_missing)' \
+	  'BUILD=$(call sim_build,$(BUILD)/filelists/bf_top.f,tb_bf_top,$(BF_SIZES))' \
+	  'GEN=$(call bf_case_gen,$*,$(basename $@),$(BF_SIZES))' \
+	  'SIM=$(call sim_run,$(BUILD)/filelists/bf_top.f,tb_bf_top,$(SEED),$(BF_TOP),+dir=$(basename $@),$(BF_SIZES))' \
+	  'CHECK=$(call bf_case_check,$*,$(basename $@),$(BF_SIZES))'
 
 .PHONY: bf-test
