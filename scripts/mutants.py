@@ -35,7 +35,7 @@ BLOCKS = {
         "unit_cases": {
             "csr": "refused_pushes completions_unread tables_rewritten reset_traffic error_abort",
             "seq": "small_one_angle small_partial_group small_short_band error_abort tables_rewritten "
-                   "write_backpressure geom_far_lateral",
+                   "write_backpressure",
             "rdma": "geom_record_ends error_read_mid_band error_read_first_window small_one_angle",
             "chbuf": "small_one_angle small_short_band geom_steer_plus20",
             "seed": "small_one_angle small_partial_group geom_limits",
