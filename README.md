@@ -42,18 +42,55 @@ and the test plan in `doc/testplan.rst`.
 ## Build and test
 
 ```
-make lint test elab
+make -j8 lint test elab
 ```
 
-`make test` runs every unit test and top-level case in Verilator and in the simulator, except
-`throughput_full`, whose targets are measured in Verilator. That case runs in Verilator alone, on a
-model built for run time, and it starts first because it is the longest.
+`make test` runs every unit test and top-level case of both blocks in Verilator and in the
+simulator. The beamformer's functional cases run on a build of `pst_bf_top` with 16 elements, the
+other sizes left full, which the case generator and checker are told with `--sizes`. A case that
+measures a figure of the full design, such as the throughput and accuracy cases, carries
+`"size": "full"` in its file and runs on 128 elements in Verilator only, on one model built for run
+time that all of them share. The tracker's `throughput_full` also runs in
+Verilator alone on a model of its own. These models and their cases start first, because they
+take longest.
 
-`bash .ci/run` installs the Python packages of `dv/requirements.txt` and runs the same targets
-plus `make coverage` (line and branch coverage), `make formal` (SymbiYosys proofs at reduced
-sizes) and `make mutants` for every unit. `make synth` (full-size synthesis and timing) and
-`make pnr` (layout, equivalence and gate-level checks) run outside CI. `make help` lists the
-targets. The tools behind each step and their versions are in `tools/README.rst`.
+Under `make -j` every Verilator compile takes its jobs from make's job server, so builds and runs
+share the cores. A serial make gives each model `VL_JOBS` compile jobs. Each model's build time is
+printed with its tests.
+
+`bash .ci/run` installs the Python packages of `dv/requirements.txt` and runs `make test`,
+`make coverage`, both mutant tables, `make formal`, `make elab` and `make lint` side by side under
+one make with as many jobs as the machine has cores (`make ci-times`), then prints the wall time of
+each target. `make coverage` reports line and branch coverage and the cover points per block. Both
+blocks must reach 90 % of lines and of branches, every cover point that a test plan lists must be
+in its testbench, and each exclusion in `dv/coverage_waivers.txt` gives its reason. The beamformer
+is measured on its 16-element build, so a line that only the full size reaches would be excluded
+with that reason. On this RTL none is needed. The mutant runs take only reduced cases, never a
+full-size one.
+
+A mutant row names its file, line and the exact text of that line, and a row whose line no longer
+holds its text stops the run with its id. After an RTL change moves lines, the table is brought up
+to date by `python3 scripts/mutants.py refind` (`--block bf` for the beamformer), which moves each
+row to the one line that holds its text, and fails for a text that has gone or that its file holds
+more than once. `make mutants-draw` adds rows and keeps half of the table in control logic.
+
+The figures below were measured with two jobs on a shared eight-core machine whose load stood at
+about 20, so the times are upper bounds.
+
+| Step | Time | Measured by |
+|---|---|---|
+| Beamformer model, 16 elements, -O1 | 161 s | `make test` |
+| Its coverage build | 306 s | `make coverage` |
+| Beamformer model, 128 elements, -O1 | 632 s | `make test` |
+| One reduced beamformer case in Verilator with coverage | 3 to 10 s | `make coverage` |
+| Reduced cases `error_abort` and `backpressure`, Verilator and the simulator | 3 s and 3 s, 10 s and 6 s | `make test` |
+| Full-size cases `geom_far_lateral`, `accuracy_targets` and `full_one_angle` | 100 s, 67 s and 359 s | `make test` |
+| Beamformer coverage, 33 tests with their three models, beside the `pst_corr` mutants | 564 s | `make coverage`, `make mutants` |
+| Beamformer coverage on 16 elements | lines 98.6 % (1,994 of 2,022), branches 98.0 % (6,833 of 6,969), 38 cover points all hit | `make coverage` |
+
+`make synth` (full-size synthesis and timing) and `make pnr` (layout, equivalence and gate-level
+checks) run outside CI. `make help` lists the targets. The tools behind each step and their
+versions are in `tools/README.rst`.
 
 | Folder | Contents |
 |---|---|
