@@ -85,6 +85,7 @@ about 20, so the times are upper bounds.
 | One reduced beamformer case in Verilator with coverage | 3 to 10 s | `make coverage` |
 | Reduced cases `error_abort` and `backpressure`, Verilator and the simulator | 3 s and 3 s, 10 s and 6 s | `make test` |
 | Full-size cases `geom_far_lateral`, `accuracy_targets` and `full_one_angle` | 100 s, 67 s and 359 s | `make test` |
+| Full-size case `throughput` on one model thread, 499,873 cycles per frame | 2,555 s | `make test` |
 | Beamformer coverage, 33 tests with their three models, beside the `pst_corr` mutants | 564 s | `make coverage`, `make mutants` |
 | Beamformer coverage on 16 elements | lines 98.6 % (1,994 of 2,022), branches 98.0 % (6,833 of 6,969), 38 cover points all hit | `make coverage` |
 
