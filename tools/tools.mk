@@ -5,13 +5,15 @@ SYNTH_TOOL ?= gatesyn
 
 # Simulator
 
-# $(call sim_build,FILELIST,TOP) compiles only, so a build error is told apart from a failing run
-sim_build = $(SIM_TOOL) sim --lint-only -f $(1) --top $(2)
+# $(call sim_build,FILELIST,TOP,PARAMS) compiles only, so a build error is told apart from a failing
+# run. PARAMS is a list of NAME=VALUE parameters of the top.
+sim_build = $(SIM_TOOL) sim --lint-only -f $(1) --top $(2) $(addprefix -G ,$(3))
 
-# $(call sim_run,FILELIST,TOP,SEED,DUT,PLUSARGS) compiles and runs, with DUT started from a random state.
-# A failed assertion does not stop the simulator, so a run ends after some errors, as in Verilator.
+# $(call sim_run,FILELIST,TOP,SEED,DUT,PLUSARGS,PARAMS) compiles and runs, with DUT started from a
+# random state. A failed assertion does not stop the simulator, so a run ends after some errors, as
+# in Verilator.
 sim_run = $(SIM_TOOL) sim -f $(1) --top $(2) --seed $(3) --cache $(BUILD)/simulator/cache --stop-after-errors 20 \
-  $(if $(4),--two-state=random:$(3) --two-state-module $(4)) $(5)
+  $(if $(4),--two-state=random:$(3) --two-state-module $(4)) $(addprefix -G ,$(6)) $(5)
 
 # Synthesis lint
 
