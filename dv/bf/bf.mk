@@ -58,11 +58,6 @@ bf_unit_gen = $(if $(wildcard dv/bf/unit/$(1)/gen.py),python3 dv/bf/unit/$(1)/ge
 bf_case_gen = python3 dv/model/bf_gen.py $(BF_CASE_DIR)/$(1).json --out $(2) --sizes "$(3)"
 bf_case_check = python3 dv/model/bf_check.py $(BF_CASE_DIR)/$(1).json --out $(2) --sizes "$(3)"
 
-# The simulator takes the sizes as a sixth argument of sim_run and a third of sim_build. A macro
-# that does not read them would run the full design on a reduced case, so the case fails instead.
-bf_sim_sized := $(and $(findstring $$(6),$(value sim_run)),$(findstring $$(3),$(value sim_build)))
-bf_sim_missing = $(if $(bf_sim_sized),,the simulator macros of tools/tools.mk take no parameters)
-
 $(BUILD)/filelists/bf_top.f: FORCE
 	@mkdir -p $(@D)
 	@tmp=$@.$$$$; printf '%s\n' '-f $(BF_RTL_F)' $(BF_CHECKERS) '-f $(BF_TB_F)' > $$tmp; \
@@ -144,7 +139,7 @@ $(BUILD)/tests/coverage/bf/case/%.result: $(BF_CASE_DIR)/%.json \
 
 $(BUILD)/tests/simulator/bf/case/%.result: $(BF_CASE_DIR)/%.json $(BUILD)/filelists/bf_top.f \
   $(BF_TB_DEPS) $(BF_MODEL_DEPS)
-	@TEST_TIMEOUT=$(BF_CASE_TIMEOUT) $(RUN_TEST) $@ $* 'UNSUPPORTED=$(bf_sim_missing)' \
+	@TEST_TIMEOUT=$(BF_CASE_TIMEOUT) $(RUN_TEST) $@ $* \
 	  'BUILD=$(call sim_build,$(BUILD)/filelists/bf_top.f,tb_bf_top,$(BF_SIZES))' \
 	  'GEN=$(call bf_case_gen,$*,$(basename $@),$(BF_SIZES))' \
 	  'SIM=$(call sim_run,$(BUILD)/filelists/bf_top.f,tb_bf_top,$(SEED),$(BF_TOP),+dir=$(basename $@),$(BF_SIZES))' \
