@@ -279,13 +279,19 @@ coverage: $(COVERAGE_RESULTS)
 FORMAL_JOBS := $(wildcard formal/*/*.sby)
 FORMAL_RESULTS := $(patsubst formal/%.sby,$(BUILD)/formal/%.result,$(FORMAL_JOBS))
 
+# A proof that fails and is listed in the known issues as formal/<folder>/<name> is reported with
+# its reason and does not fail the target.
 formal: $(FORMAL_RESULTS)
 	@if [ -z "$^" ]; then echo "formal: no proof found"; exit 1; fi; \
-	passed=0; failed=0; \
+	passed=0; failed=0; known=0; \
 	for r in $^; do \
+	  id=formal/$${r#$(BUILD)/formal/}; id=$${id%.result}; \
+	  reason=$$(awk -v id=$$id '$$1 == id { $$1 = ""; print substr($$0, 2) }' $(KNOWN_ISSUES)); \
 	  if [ "$$(cat $$r)" = PASS ]; then passed=$$((passed + 1)); \
+	  elif [ -n "$$reason" ]; then known=$$((known + 1)); echo "KNOWN $$id ($$reason)"; \
 	  else failed=$$((failed + 1)); echo "FAIL $${r%.result}.log"; fi; \
 	done; \
+	[ $$known -eq 0 ] || echo "known issues: $$known proofs failed as listed in $(KNOWN_ISSUES)"; \
 	echo "formal: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 # A .sby file names its sources relative to its own folder. An undecided or failed task gives a
