@@ -602,6 +602,8 @@ module pst_bf_wdma #(
   end
 
   // Credit and idle
+  // Idle counts a response from its own handshake, not from b_valid_s1, so it rises in the cycle
+  // after the job's last response. The sequencer relies on that cycle to ignore a late abort.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q <= 1'b0;
@@ -609,8 +611,9 @@ module pst_bf_wdma #(
     end else begin
       credit_q <= ((word_consumed && word_credit_q) || aw_skip_buffer) && !stop_now && !job_clear;
       idle_q <= !in_valid_s1 && !sum_wdma_out.valid && !group_open_q && !copy_active_q
-          && !multiply_active_q && (ready_q == '0) && !aw_active_q && (outstanding_next == '0)
-          && (info_count == '0) && !info_pop && !w_active_q && !word_valid_q && aw_empty && w_empty;
+          && !multiply_active_q && (ready_q == '0) && !aw_active_q
+          && (outstanding_next == OUTSTANDING_W'(axi_bvalid && bready_q)) && (info_count == '0)
+          && !info_pop && !w_active_q && !word_valid_q && aw_empty && w_empty;
     end
   end
 

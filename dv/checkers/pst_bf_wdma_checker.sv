@@ -268,6 +268,11 @@ module pst_bf_wdma_checker #(
       && sum_wdma_out.depth != '0 |-> 32'(sum_wdma_out.depth) < BAND_SAMPLES)
   else $error("pst_bf_wdma: depth %0d beyond the band", sum_wdma_out.depth);
 
+  // Idle in the cycle after the job's last response, from which the sequencer ignores an abort
+  assert property (@(posedge clk) disable iff (!rst_n) b_fire && !csr_unit_start
+      && next_band_q == bands && aw_count_q == b_count_q + 1 |=> wdma_seq_idle)
+  else $error("pst_bf_wdma: not idle in the cycle after the job's last write response");
+
   // Error, credit and idle
   assert property (@(posedge clk) disable iff (!rst_n) b_fire && axi_bresp != 2'b00 && !error_seen_q
       && !csr_unit_start |=> ##1 wdma_seq_error || error_seen_q)
