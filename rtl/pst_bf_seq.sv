@@ -123,6 +123,7 @@ module pst_bf_seq
 
   // Errors, abort and completion
   logic                                              error_event;
+  logic                                              responses_done;
   logic                                              aborting_q;
   bf_status_e                                        status_q;
   logic                                              tokens_done_q;
@@ -229,9 +230,13 @@ module pst_bf_seq
   end
 
   // Errors and abort
-  // An error or abort in the cycle the completion is decided comes too late to change it.
+  // The job's last write response has been taken once every token is out and the sum and write
+  // units are idle. The write unit counts that response from its handshake, which makes this hold
+  // when an abort written in the same cycle arrives, and we ignore the abort from then on. A write
+  // error carried by that response is reported later and still counts.
+  assign responses_done = tokens_done_q && sum_seq_idle && wdma_seq_idle;
   assign error_event = running_q && !aborting_q && !done_go
-                    && (rdma_seq_error || wdma_seq_error || csr_seq_abort);
+                    && (rdma_seq_error || wdma_seq_error || (csr_seq_abort && !responses_done));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -50,18 +50,31 @@ module pst_bf_seq_checker
   int                credit_q;
   logic [31:0]       commands_q;
   logic [31:0]       starts_q;
+  logic              tokens_out_q;
+  logic              written_seen_q;
+  logic              written_clean_q;
   int                band_length;
+  int                frame_bands;
   int                group_count;
   logic              token_first;
   logic              token_last;
   logic              pair_last;
   logic              load_take;
+  logic              band_last;
+  logic              job_last;
+  logic              written;
 
   assign token_first = seq_lane_token.valid && seq_lane_token.first;
   assign token_last  = seq_lane_token.valid && seq_lane_token.last;
   assign load_take   = seq_rdma_load_valid && rdma_seq_load_ready;
   assign group_count = (int'(csr_unit_job.lines) + GROUP_LINES - 1) / GROUP_LINES;
   assign pair_last   = token_last && int'(seq_sum_token.group) == group_count - 1;
+
+  // Last token of the job, and its last write response taken as the sequencer's inputs show it
+  assign frame_bands = (int'(csr_unit_job.samples) + BAND_LENGTH - 1) / BAND_LENGTH;
+  assign band_last   = int'(seq_sum_token.band) == frame_bands - 1;
+  assign job_last    = pair_last && seq_sum_token.acc_output && band_last;
+  assign written     = tokens_out_q && sum_seq_idle && wdma_seq_idle;
 
   always_comb begin
     band_length = int'(csr_unit_job.samples) - int'(seq_sum_token.band) * int'(BAND_LENGTH);
@@ -87,6 +100,9 @@ module pst_bf_seq_checker
       credit_q            <= 0;
       commands_q          <= '0;
       starts_q            <= '0;
+      tokens_out_q        <= 1'b0;
+      written_seen_q      <= 1'b0;
+      written_clean_q     <= 1'b0;
     end else begin
       cycle_q <= cycle_q + 1'b1;
       if (csr_unit_start) begin
@@ -100,6 +116,9 @@ module pst_bf_seq_checker
         credit_q           <= 2;
         commands_q         <= '0;
         starts_q           <= '0;
+        tokens_out_q       <= 1'b0;
+        written_seen_q     <= 1'b0;
+        written_clean_q    <= 1'b0;
       end else begin
         if (seq_lane_token.valid) begin
           in_group_q         <= !seq_lane_token.last;
@@ -132,6 +151,13 @@ module pst_bf_seq_checker
                   - int'(token_first && seq_sum_token.acc_output);
         if (seq_seed_group_valid && seed_seq_group_ready) begin
           commands_q <= commands_q + 1'b1;
+        end
+        if (job_last) begin
+          tokens_out_q <= 1'b1;
+        end
+        if (written && !written_seen_q) begin
+          written_seen_q  <= 1'b1;
+          written_clean_q <= !seq_unit_abort;
         end
       end
     end
@@ -256,6 +282,12 @@ module pst_bf_seq_checker
       sum_seq_idle && wdma_seq_idle && rdma_seq_idle && seed_seq_idle
   ) && !in_group_q && cycle_q - last_token_cycle_q > 32'(QUIET_CYCLES))
   else $error("pst_bf_seq: completion before every unit was idle");
+
+  // The completion status is not a checker port, so it is read from the bound unit by name
+  a_abort_after_last_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_csr_done && written_clean_q |-> pst_bf_seq.seq_csr_status != STATUS_ABORTED)
+  else $error("pst_bf_seq: abort after the job's last write response changed its status");
 
   /* verilator lint_on SYNCASYNCNET */
 
