@@ -499,9 +499,10 @@ Where requests meet in one cycle the outcomes are these:
    * - Error or abort after another error or abort
      - The first decides the status. A read error and an abort in one cycle give read error, a
        write error and an abort in one cycle give write error.
-   * - Abort or error in the cycle of the job's last write response, or later until its
-       completion is posted
-     - The job completes with status done, because its last response has returned
+   * - Abort in the cycle of the job's last write response, or later until its completion is
+       posted
+     - The job completes with status done, because its last response has returned. A write error
+       carried by that last response itself still gives status write error.
 
 Channel data and frames in memory
 ---------------------------------
@@ -767,7 +768,9 @@ transfer takes place in a cycle where both are high. Signals are named source_de
        credits and spends one on each group of the last angle.
    * - ``wdma_seq_error``, ``wdma_seq_idle``
      - wdma, seq
-     - First write error of a job, and nothing buffered, issued or outstanding
+     - First write error of a job, and nothing buffered, issued or outstanding. The idle rises in
+       the cycle after the handshake of the last write response, and the sequencer takes that cycle
+       as the end of the job.
    * - ``sum_seq_idle``
      - sum, seq
      - No depth in flight in the lanes or the sum unit
