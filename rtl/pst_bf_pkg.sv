@@ -85,7 +85,7 @@ package pst_bf_pkg;
   localparam int unsigned CHBUF_WORD_W = WORD_SAMPLES * SAMPLE_BITS;
 
   // Fixed unit latencies, in cycles
-  localparam int unsigned LANE_LATENCY = 10;
+  localparam int unsigned LANE_LATENCY = 12;
   localparam int unsigned CHBUF_READ_LATENCY = 3;
   // Earliest start of an angle's first group after the previous angle's first group
   localparam int unsigned ANGLE_MIN_CYCLES = 32;

@@ -17,6 +17,11 @@ rtl/pst_bf_seed_recip.sv
 rtl/pst_bf_seed_offset.sv
 rtl/pst_bf_seed.sv
 rtl/pst_bf_lane_walk.sv
+rtl/pst_bf_lane_product.sv
+rtl/pst_bf_lane_prep.sv
+rtl/pst_bf_lane_words.sv
+rtl/pst_bf_lane_weight.sv
+rtl/pst_bf_lane_token.sv
 rtl/pst_bf_lane.sv
 rtl/pst_bf_sum_tree.sv
 rtl/pst_bf_sum_acc.sv

@@ -1,4 +1,4 @@
-// Assertions for pst_bf_lane: group start, word supply, requests, seeds and weights
+// Assertions for pst_bf_lane: group start, word supply, requests, seeds, weights and outputs
 /* verilator lint_off SYNCASYNCNET */
 module pst_bf_lane_checker #(
     parameter int unsigned WORDS_W = 6
@@ -14,6 +14,7 @@ module pst_bf_lane_checker #(
     input logic                                lane_chbuf_req_valid,
     input logic [pst_bf_pkg::WORD_INDEX_W-1:0] lane_chbuf_req_word,
     input logic                                chbuf_lane_rsp_valid,
+    input logic                                output_active,
     input logic [                 WORDS_W-1:0] window_words,
     input logic                                seed_take,
     input logic                                seed_held,
@@ -39,13 +40,14 @@ module pst_bf_lane_checker #(
     input logic                                weight_first,
     input logic                                weight_segment_first,
     input logic [ pst_bf_pkg::GROUP_LINES-1:0] segment_pending,
-    input logic [                         3:1] multiplier_segment
+    input logic [                         5:1] multiplier_segment
 );
 
   logic [pst_bf_pkg::WORD_INDEX_W-1:0] held_word;
   logic [1:0] pair_slot;
   logic [1:0] pair_slot_next;
   logic [2:0] pair_present;
+  logic [pst_bf_pkg::LANE_LATENCY-1:0] token_history_q;
 
   assign held_word = word_bank ? held_word_1 : held_word_0;
   assign pair_slot = pair_bank ? pair_slot_1 : pair_slot_0;
@@ -114,6 +116,22 @@ module pst_bf_lane_checker #(
     $error(
         "pst_bf_lane: response does not match a request taken %0d cycles before",
         pst_bf_pkg::CHBUF_READ_LATENCY
+    );
+
+  // Outputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_history_q <= '0;
+    end else begin
+      token_history_q <= {token_history_q[pst_bf_pkg::LANE_LATENCY-2:0], token_valid};
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) output_active
+      |-> token_history_q[pst_bf_pkg::LANE_LATENCY-1])
+  else
+    $error(
+        "pst_bf_lane: product or overflow with no token %0d cycles before", pst_bf_pkg::LANE_LATENCY
     );
 
   // Weight jobs of a segment follow that segment's first depth and nothing else

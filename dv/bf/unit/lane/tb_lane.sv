@@ -405,7 +405,7 @@ module tb_lane;
     token.segment_first <= (k % 16) == 0;
     token.recip_next <= RECIP_W'(reciprocal(slot, (k >>> 4) + 1));
 
-    ring_out = int'((cycle + 11) % RING);
+    ring_out = int'((cycle + longint'(LANE_LATENCY) + 1) % RING);
     ring_walk = int'((cycle + 3) % RING);
     word = word_of(slot, k);
     if ((sample_index_min(slot, k) - plan_window[slot]) >>> 4 < 0) clamped_low++;
@@ -718,13 +718,14 @@ module tb_lane;
         if (next_planned && depths_left == 0 && cycle - wait_start > READY_TIMEOUT) begin
           $display(
               "prep %0d held %0d active %b present %b %b fetch %0d req %0d pend %b %b mul %b nv %0d",
-              u_dut.prep_q, u_dut.seed_held_q, u_dut.bank_active_q, u_dut.bank_present_q[0],
-              u_dut.bank_present_q[1], u_dut.prep_fetch_q, u_dut.req_valid_q,
-              u_dut.first_pending_q, u_dut.growth_pending_q, u_dut.mul_valid_q, next_valid);
+              u_dut.u_prep.prep_q, u_dut.u_prep.seed_held_q, u_dut.u_token.bank_active_q,
+              u_dut.u_words.bank_present_q[0], u_dut.u_words.bank_present_q[1],
+              u_dut.u_words.prep_fetch_q, u_dut.u_words.req_valid_q, u_dut.u_weight.first_pending_q,
+              u_dut.u_weight.growth_pending_q, u_dut.u_weight.mul_valid_q, next_valid);
           $display("job window %0d tb ww %0d", job.window, window_words);
           $display("ww %0d word %0d %0d bank %0d fw %0d want %0d", u_dut.window_words,
-                   u_dut.bank_word_q[0], u_dut.bank_word_q[1], u_dut.bank_q,
-                   u_dut.fetch_word_after, u_dut.fetch_want);
+                   u_dut.u_words.bank_word_q[0], u_dut.u_words.bank_word_q[1],
+                   u_dut.u_token.bank_q, u_dut.u_words.fetch_word_after, u_dut.u_words.fetch_want);
           $fatal(1, "tb_lane: lane not ready after %0d cycles", READY_TIMEOUT);
         end
       end
