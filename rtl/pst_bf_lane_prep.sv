@@ -61,7 +61,8 @@ module pst_bf_lane_prep
   localparam int unsigned INDEX_FULL_W = DELAY_W - 6;
   localparam int unsigned REL_W = INDEX_FULL_W + 1;
   localparam int unsigned WORD_W = WORD_INDEX_W;
-  localparam int unsigned PREP_STEPS = LINES + 3;
+  localparam int unsigned PREP_STEPS = LINES + 4;
+  localparam int unsigned STEP_COUNT_W = $clog2(PREP_STEPS + 1);
 
   typedef enum logic [1:0] {
     PREP_IDLE  = 2'd0,
@@ -71,27 +72,32 @@ module pst_bf_lane_prep
   } prep_e;
 
   // Seeds
-  logic                          seed_take;
-  logic                          seed_held_q;
+  logic                           seed_take;
+  logic                           seed_held_q;
 
   // Search of the first word
-  prep_e                         prep_q;
-  logic                          prep_go;
-  logic        [            2:0] prep_count_q;
-  logic signed [    DELAY_W-1:0] prep_tx_q;
-  logic signed [    DELAY_W-1:0] prep_receive_q;
-  logic        [            1:0] prep_operand_line_q;
-  logic                          prep_operand_valid_q;
-  logic signed [    DELAY_W-1:0] prep_delay_q;
-  logic        [            1:0] prep_delay_line_q;
-  logic                          prep_delay_valid_q;
-  logic signed [      REL_W-1:0] prep_rel_q;
-  logic        [            1:0] prep_rel_line_q;
-  logic                          prep_rel_valid_q;
-  logic signed [    INDEX_W-1:0] prep_window_q;
-  logic        [GROUP_LINES-1:0] prep_mask_q;
-  logic        [     WORD_W-1:0] prep_min_q;
-  logic                          ready_q;
+  prep_e                          prep_q;
+  logic                           prep_go;
+  logic        [STEP_COUNT_W-1:0] prep_count_q;
+  logic signed [     DELAY_W-1:0] prep_tx_q;
+  logic        [        RX_W-1:0] prep_rx_q;
+  logic        [      STEP_W-1:0] prep_step_q;
+  logic        [             1:0] prep_operand_line_q;
+  logic                           prep_operand_valid_q;
+  logic signed [     DELAY_W-1:0] prep_term_tx_q;
+  logic signed [     DELAY_W-1:0] prep_term_receive_q;
+  logic        [             1:0] prep_term_line_q;
+  logic                           prep_term_valid_q;
+  logic signed [     DELAY_W-1:0] prep_delay_q;
+  logic        [             1:0] prep_delay_line_q;
+  logic                           prep_delay_valid_q;
+  logic signed [       REL_W-1:0] prep_rel_q;
+  logic        [             1:0] prep_rel_line_q;
+  logic                           prep_rel_valid_q;
+  logic signed [     INDEX_W-1:0] prep_window_q;
+  logic        [ GROUP_LINES-1:0] prep_mask_q;
+  logic        [      WORD_W-1:0] prep_min_q;
+  logic                           ready_q;
 
   function automatic logic [WORD_W-1:0] clamp_word(input logic signed [REL_W-1:0] rel,
                                                    input logic [WORDS_W-1:0] top);
@@ -151,6 +157,7 @@ module pst_bf_lane_prep
       prep_q <= PREP_IDLE;
       prep_count_q <= '0;
       prep_operand_valid_q <= 1'b0;
+      prep_term_valid_q <= 1'b0;
       prep_delay_valid_q <= 1'b0;
       prep_rel_valid_q <= 1'b0;
       ready_q <= 1'b0;
@@ -158,12 +165,14 @@ module pst_bf_lane_prep
       prep_q <= PREP_IDLE;
       prep_count_q <= '0;
       prep_operand_valid_q <= 1'b0;
+      prep_term_valid_q <= 1'b0;
       prep_delay_valid_q <= 1'b0;
       prep_rel_valid_q <= 1'b0;
       ready_q <= 1'b0;
     end else begin
-      prep_operand_valid_q <= prep_q == PREP_MIN && prep_count_q < 3'(LINES);
-      prep_delay_valid_q   <= prep_operand_valid_q;
+      prep_operand_valid_q <= prep_q == PREP_MIN && prep_count_q < STEP_COUNT_W'(LINES);
+      prep_term_valid_q    <= prep_operand_valid_q;
+      prep_delay_valid_q   <= prep_term_valid_q;
       prep_rel_valid_q     <= prep_delay_valid_q;
       case (prep_q)
         PREP_IDLE: begin
@@ -174,7 +183,7 @@ module pst_bf_lane_prep
         end
         PREP_MIN: begin
           prep_count_q <= prep_count_q + 1'b1;
-          if (prep_count_q == 3'(PREP_STEPS)) prep_q <= PREP_FETCH;
+          if (prep_count_q == STEP_COUNT_W'(PREP_STEPS)) prep_q <= PREP_FETCH;
         end
         PREP_FETCH: begin
           if (words_prep_fetched && !weight_prep_busy) begin
@@ -188,25 +197,30 @@ module pst_bf_lane_prep
   end
 
   // First-depth delays, one line per cycle
-  // The line's transmit delay and its receive distance at the first depth (the seed's distance
-  // less its step, with the delay's rounding 2) are registered before they are added. The search
-  // keeps its own copy of the window start and mask, the same as the bank's, so the bank choice
-  // stays out of its adds.
+  // The line's operands are registered first, then its receive distance at the first depth (the
+  // seed's distance less its step, with the delay's rounding 2), then the delay. The search keeps
+  // its own copy of the window start and mask, the same as the bank's, so the bank choice stays
+  // out of its adds.
   always_ff @(posedge clk) begin
     if (prep_go) begin
       prep_window_q <= seq_lane_next.window_start;
       prep_mask_q   <= seq_lane_next.line_mask;
       prep_min_q    <= WORD_W'(job_word_top);
     end
-    if (prep_q == PREP_MIN && prep_count_q < 3'(LINES)) begin
-      prep_tx_q <= seq_lane_next.tx_first[prep_count_q[1:0]];
-      prep_receive_q      <= DELAY_W'(prep_lane_seed_rx[prep_count_q[1:0]])
-          - DELAY_W'(prep_lane_seed_step[prep_count_q[1:0]]) + DELAY_W'(2);
+    if (prep_q == PREP_MIN && prep_count_q < STEP_COUNT_W'(LINES)) begin
+      prep_tx_q           <= seq_lane_next.tx_first[prep_count_q[1:0]];
+      prep_rx_q           <= prep_lane_seed_rx[prep_count_q[1:0]];
+      prep_step_q         <= prep_lane_seed_step[prep_count_q[1:0]];
       prep_operand_line_q <= prep_count_q[1:0];
     end
     if (prep_operand_valid_q) begin
-      prep_delay_q <= prep_tx_q + prep_receive_q;
-      prep_delay_line_q <= prep_operand_line_q;
+      prep_term_tx_q      <= prep_tx_q;
+      prep_term_receive_q <= DELAY_W'(prep_rx_q) - DELAY_W'(prep_step_q) + DELAY_W'(2);
+      prep_term_line_q    <= prep_operand_line_q;
+    end
+    if (prep_term_valid_q) begin
+      prep_delay_q      <= prep_term_tx_q + prep_term_receive_q;
+      prep_delay_line_q <= prep_term_line_q;
     end
     if (prep_delay_valid_q) begin
       prep_rel_q <= sample_of(prep_delay_q) - REL_W'(prep_window_q);
@@ -222,7 +236,7 @@ module pst_bf_lane_prep
   // First words
   assign prep_weight_start = prep_go;
   assign prep_words_search = prep_q == PREP_MIN;
-  assign prep_words_found  = prep_q == PREP_MIN && prep_count_q == 3'(PREP_STEPS);
+  assign prep_words_found  = prep_q == PREP_MIN && prep_count_q == STEP_COUNT_W'(PREP_STEPS);
   assign prep_words_first  = prep_min_q;
   assign prep_words_fetch  = prep_q == PREP_FETCH;
   assign lane_seq_ready    = ready_q;

@@ -85,55 +85,56 @@ module pst_bf_lane_token
   // Group start and banks
   logic                                        bank_q;
   logic                                        walk_load_q;
+  logic                                        first_in_flight_q;
   logic                                        walk_advance_q;
   logic        [     BANKS-1:0]                bank_active_q;
-  stage_t                                      stage_q        [1:STAGES];
+  stage_t                                      stage_q           [1:STAGES];
 
   // Delay and word index
   logic                                        second_q;
-  logic signed [   DELAY_W-1:0]                tx_s1          [   LINES];
+  logic signed [   DELAY_W-1:0]                tx_s1             [   LINES];
   logic        [  T_STEP_W-1:0]                t_step_s1;
-  logic signed [   DELAY_W-1:0]                tx_s2          [   LINES];
-  logic signed [   DELAY_W-1:0]                delay_s3       [   LINES];
+  logic signed [   DELAY_W-1:0]                tx_s2             [   LINES];
+  logic signed [   DELAY_W-1:0]                delay_s3          [   LINES];
   logic signed [   INDEX_W-1:0]                window_s3;
-  logic signed [     REL_W-1:0]                rel_s4         [   LINES];
-  logic        [FRACTION_W-1:0]                fraction_s4    [   LINES];
-  logic        [    WORD_W-1:0]                clamp_s5       [   LINES];
-  logic signed [    SPAN_W-1:0]                span_s5        [   LINES];
-  logic        [           3:0]                low_s5         [   LINES];
-  logic        [FRACTION_W-1:0]                fraction_s5    [   LINES];
+  logic signed [     REL_W-1:0]                rel_s4            [   LINES];
+  logic        [FRACTION_W-1:0]                fraction_s4       [   LINES];
+  logic        [    WORD_W-1:0]                clamp_s5          [   LINES];
+  logic signed [    SPAN_W-1:0]                span_s5           [   LINES];
+  logic        [           3:0]                low_s5            [   LINES];
+  logic        [FRACTION_W-1:0]                fraction_s5       [   LINES];
   logic        [    WORD_W-1:0]                word_s6;
-  logic signed [    SPAN_W-1:0]                span_s6        [   LINES];
-  logic        [           3:0]                low_s6         [   LINES];
-  logic        [FRACTION_W-1:0]                fraction_s6    [   LINES];
+  logic signed [    SPAN_W-1:0]                span_s6           [   LINES];
+  logic        [           3:0]                low_s6            [   LINES];
+  logic        [FRACTION_W-1:0]                fraction_s6       [   LINES];
 
   // Samples and interpolation
   logic        [           1:0]                slot_low_next;
   logic        [     BANKS-1:0][    SLOTS-1:0] select_low_s7;
   logic        [     BANKS-1:0][    SLOTS-1:0] select_high_s7;
   logic        [     LINES-1:0]                inside_s7;
-  logic        [  OFFSET_W-1:0]                offset_s7      [   LINES];
-  logic        [FRACTION_W-1:0]                fraction_s7    [   LINES];
+  logic        [  OFFSET_W-1:0]                offset_s7         [   LINES];
+  logic        [FRACTION_W-1:0]                fraction_s7       [   LINES];
   logic        [     LINES-1:0]                inside_s8;
-  logic signed [  SAMPLE_W-1:0]                sample_s8      [   LINES];
-  logic signed [  SAMPLE_W-1:0]                following_s8   [   LINES];
-  logic        [FRACTION_W-1:0]                fraction_s8    [   LINES];
-  logic        [   BLEND_W-1:0]                blend_slope    [   LINES];
-  logic        [           1:0][  BLEND_W-1:0] blend_rows     [   LINES];
+  logic signed [  SAMPLE_W-1:0]                sample_s8         [   LINES];
+  logic signed [  SAMPLE_W-1:0]                following_s8      [   LINES];
+  logic        [FRACTION_W-1:0]                fraction_s8       [   LINES];
+  logic        [   BLEND_W-1:0]                blend_slope       [   LINES];
+  logic        [           1:0][  BLEND_W-1:0] blend_rows        [   LINES];
   logic        [     LINES-1:0]                inside_s9;
-  logic        [           1:0][  BLEND_W-1:0] blend_s9       [   LINES];
+  logic        [           1:0][  BLEND_W-1:0] blend_s9          [   LINES];
 
   // Weights and products
-  logic        [  WEIGHT_W-1:0]                weight_use     [   LINES];
+  logic        [  WEIGHT_W-1:0]                weight_use        [   LINES];
   logic        [     LINES-1:0]                inside_s10;
   logic        [     LINES-1:0]                used_s10;
-  logic signed [  SAMPLE_W-1:0]                value_s10      [   LINES];
-  logic        [  WEIGHT_W-1:0]                weight_s10     [   LINES];
-  logic        [ PRODUCT_W-1:0]                value_wide     [   LINES];
-  logic        [           1:0][PRODUCT_W-1:0] product_rows   [   LINES];
+  logic signed [  SAMPLE_W-1:0]                value_s10         [   LINES];
+  logic        [  WEIGHT_W-1:0]                weight_s10        [   LINES];
+  logic        [ PRODUCT_W-1:0]                value_wide        [   LINES];
+  logic        [           1:0][PRODUCT_W-1:0] product_rows      [   LINES];
   logic        [     LINES-1:0]                used_s11;
   logic        [     LINES-1:0]                overflow_s11;
-  logic        [           1:0][PRODUCT_W-1:0] product_s11    [   LINES];
+  logic        [           1:0][PRODUCT_W-1:0] product_s11       [   LINES];
 
   function automatic logic [1:0] slot_after(input logic [1:0] slot, input logic [1:0] count);
     logic [2:0] sum;
@@ -211,14 +212,22 @@ module pst_bf_lane_token
     end
   end
 
-  // The group's first depth takes its seeds at stage 1 and its weights at stage 9
-  always_comb begin
-    token_prep_first_in_flight = 1'b0;
-    for (int stage = 1; stage <= RELEASE_STAGE; stage++) begin
-      token_prep_first_in_flight = token_prep_first_in_flight
-          || (stage_q[stage].valid && stage_q[stage].first);
+  // The group's first depth takes its seeds at stage 1 and its weights at stage 9. Whether it is
+  // in one of those stages is registered from the token and the stages before.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_in_flight_q <= 1'b0;
+    end else begin
+      logic first_next;
+      first_next = token_lane_start;
+      for (int stage = 1; stage < RELEASE_STAGE; stage++) begin
+        first_next = first_next || (stage_q[stage].valid && stage_q[stage].first);
+      end
+      first_in_flight_q <= !csr_unit_start && first_next;
     end
   end
+
+  assign token_prep_first_in_flight = first_in_flight_q;
 
   // The walk's load and advance have flops of their own, apart from stage 1, because they enable
   // every register of the four walks.
