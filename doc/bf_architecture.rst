@@ -123,9 +123,81 @@ This recurrence is the one loop in the block that cannot be pipelined. The resid
 bits wide, and the lane forms the candidates' thresholds a cycle ahead, so that the loop is a set
 of narrow compares and a select.
 
-The weight index needs a multiply per line and segment (the line's aperture term F |DX| times the
+The weight index needs a multiply per line and segment (the line's aperture term F \|DX\| times the
 segment's reciprocal), so one multiplier per lane is shared by its four lines over the 16 depths of
-a segment and computes the next segment's weights ahead.
+a segment and computes the next segment's weights ahead. When a segment's first depth takes its
+weights, four jobs for the next segment are queued, and they are chosen ahead of the next group's
+jobs. A job takes six cycles from its choice to the weight register: operands, the 27 x 17 product
+as two carry-save rows, the add of the low half, the add of the high half, and the weight table
+lookup. The last segment weight is therefore written 10 cycles after the segment's first depth has
+taken its own, well before the next segment starts. The same multiplier gives the walk its first
+growth, 4 u (2 RX + u - 1), so the growth needs no correction after the product.
+
+A lane is split into units of one job each, and ``pst_bf_lane`` only wires them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+   * - ``pst_bf_lane_prep``
+     - Next group's seeds and descriptor, bank fields (window start, line mask, buffer half), first
+       word search, ``lane_seq_ready``
+   * - ``pst_bf_lane_words``
+     - Three held words per bank, their slots and present bits, prefetch and next-group fetches,
+       the word request to the channel buffer
+   * - ``pst_bf_lane_walk``
+     - Receive distance of one line, four instances
+   * - ``pst_bf_lane_weight``
+     - Weight and growth job queue, the shared multiplier, group and segment weights
+   * - ``pst_bf_lane_token``
+     - Token pipeline from the depth token to the output register, bank parity and release
+   * - ``pst_bf_lane_product``
+     - A product and its addends reduced to two carry-save rows, used by the token pipeline and
+       the multiplier
+
+Every token runs the same pipeline, one stage per cycle, and its products are registered at the
+output ``LANE_LATENCY`` = 12 cycles after the token.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - Transmit delay plus the rounding 2, walk step
+   * - 2
+     - Delay TX + RX in 1/64 sample, the bank's window start
+   * - 3
+     - Sample index against the window start
+   * - 4
+     - Clamped word index per line (a masked line takes the top word)
+   * - 5
+     - Lowest word index c over the lines
+   * - 6
+     - Window test of each line, word change with its prefetch, the pair's slots
+   * - 7
+     - Each line's sample and the one after it from the held pair
+   * - 8
+     - Slope, and the interpolation 16 s + (s1 - s) f + 8 as two carry-save rows
+   * - 9
+     - Interpolation add (the value is the sum shifted right by 4), weight choice
+   * - 10
+     - Product of value and weight as two carry-save rows
+   * - 11
+     - Product add and the line mask into the output register
+
+The weight choice takes the group's weights at its first depth, the segment's weights at a
+segment's first depth and the held weights otherwise. Every read of a bank's fields and words and
+of the group's weights is done by stage 9, and the later stages carry their own copies, so a bank
+is released, and the prefetch of its group dropped, when the group's last token leaves stage 9.
+
+The next group is prepared once its seeds are held, its descriptor is valid and its bank is free.
+The first depth's delay of each line is formed one line per cycle in a short pipeline. The line's
+operands are registered, then its receive term RX - u + 2 is formed, then the delay, which is then
+set against the window start, and the lowest clamped word index becomes the bank's first word nine
+cycles after the search starts. The three words from there are fetched in the lane's slots, and
+the lane is ready when they are present and the group's weight and growth jobs are done.
 
 Seeds
 -----
