@@ -85,8 +85,8 @@ module pst_bf_lane_token
   // Group start and banks
   logic                                        bank_q;
   logic                                        walk_load_q;
-  logic                                        first_in_flight_q;
   logic                                        walk_advance_q;
+  logic                                        first_in_flight_q;
   logic        [     BANKS-1:0]                bank_active_q;
   stage_t                                      stage_q           [1:STAGES];
 

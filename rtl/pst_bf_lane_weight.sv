@@ -40,6 +40,7 @@ module pst_bf_lane_weight
   localparam int unsigned MUL_P_W = MUL_A_W + MUL_B_W;
   localparam int unsigned MUL_LOW_W = MUL_P_W / 2;
   localparam int unsigned MUL_HIGH_W = MUL_P_W - MUL_LOW_W;
+  localparam int unsigned GROWTH_A_W = RX_W + 2;
 
   typedef enum logic [1:0] {
     JOB_SEGMENT = 2'd0,
@@ -61,6 +62,7 @@ module pst_bf_lane_weight
   logic [           1:0]                 job_line;
   logic [   MUL_A_W-1:0]                 job_a;
   logic [   MUL_B_W-1:0]                 job_b;
+  logic [GROWTH_A_W-1:0]                 growth_a;
 
   // Multiplier
   logic [  MUL_STAGES:1]                 mul_valid_q;
@@ -115,7 +117,12 @@ module pst_bf_lane_weight
 
   // Job operands
   // The walk's first load wants 4 step (2 rx + 3 step - 1) less 8 step^2, which is
-  // 4 step (2 rx + step - 1), so the growth job multiplies by that and needs no subtraction.
+  // 4 step (2 rx + step - 1), so the growth job multiplies by that and needs no subtraction. The
+  // factor is formed in GROWTH_A_W bits. It is only negative for a step of 0, whose product is 0
+  // whatever the factor.
+  assign growth_a = GROWTH_A_W'({prep_lane_seed_rx[mul_line_q[1]], 1'b0})
+      + GROWTH_A_W'(prep_lane_seed_step[mul_line_q[1]]) - GROWTH_A_W'(1);
+
   always_comb begin
     case (mul_kind_q[1])
       JOB_SEGMENT: begin
@@ -127,8 +134,7 @@ module pst_bf_lane_weight
         job_b = group_recip_q;
       end
       default: begin
-        job_a = MUL_A_W'({prep_lane_seed_rx[mul_line_q[1]], 1'b0})
-            + MUL_A_W'(prep_lane_seed_step[mul_line_q[1]]) - MUL_A_W'(1);
+        job_a = MUL_A_W'(growth_a);
         job_b = MUL_B_W'(prep_lane_seed_step[mul_line_q[1]]);
       end
     endcase
