@@ -8,4 +8,6 @@ rtl/pst_bf_lane_token.sv
 rtl/pst_bf_lane.sv
 dv/checkers/pst_bf_lane_checker.sv
 dv/checkers/pst_bf_lane_bind.sv
+dv/checkers/pst_bf_lane_walk_checker.sv
+dv/checkers/pst_bf_lane_walk_bind.sv
 dv/bf/unit/lane/tb_lane.sv
