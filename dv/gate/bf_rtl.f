@@ -1,0 +1,3 @@
+dv/checkers/pst_bf_top_checker.sv
+dv/checkers/pst_bf_top_bind.sv
+-f dv/bf/tb/tb.f
