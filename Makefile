@@ -473,6 +473,8 @@ $(GATE_DIR)/%-reset.result: $(NETLIST_BUILD)/$(GATE_DESIGN)/%.v $(GATE_DEPS)
 
 .PHONY: pnr-equivalence pnr-gate
 
+include syn/bf_pnr.mk
+
 # Mutants
 
 mutants:
