@@ -120,9 +120,20 @@ module tb_bf_reset;
     if (watching && ($isunknown(controls) || watch_data && $isunknown(data))) begin
       unknown_cycles++;
       if (unknown_cycles <= 10)
-        $display("FAIL unknown output after reset: irq %b pready %b pslverr %b arvalid %b rready %b awvalid %b wvalid %b bready %b%s",
-                 irq, apb_pready, apb_pslverr, axi_arvalid, axi_rready, axi_awvalid, axi_wvalid,
-                 axi_bready, watch_data ? $sformatf(" araddr %h wdata %h", axi_araddr, axi_wdata) : "");
+        $display(
+            "FAIL unknown output after reset: irq %b pready %b pslverr %b arvalid %b rready %b awvalid %b wvalid %b bready %b%s",
+            irq,
+            apb_pready,
+            apb_pslverr,
+            axi_arvalid,
+            axi_rready,
+            axi_awvalid,
+            axi_wvalid,
+            axi_bready,
+            watch_data ? $sformatf(
+                " araddr %h wdata %h", axi_araddr, axi_wdata
+            ) : ""
+        );
     end
   end
 
@@ -143,7 +154,9 @@ module tb_bf_reset;
     repeat (WATCH_CYCLES) @(posedge clk);
     @(negedge clk);
     if (unknown_cycles != 0)
-      $fatal(1, "%0d of %0d cycles after reset had an unknown output", unknown_cycles, WATCH_CYCLES);
+      $fatal(
+          1, "%0d of %0d cycles after reset had an unknown output", unknown_cycles, WATCH_CYCLES
+      );
     $display("PASS tb_bf_reset");
     $finish;
   end
