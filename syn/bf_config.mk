@@ -25,7 +25,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION ?= 45
+# pst_bf_rdma has some 1,600 ports on 630 um2 of cells, more than the edge of a 45 % core can take,
+# so its core is made sparser
+BF_SPARSE_DESIGNS = bf_rdma
+export CORE_UTILIZATION = $(if $(filter $(BF_SPARSE_DESIGNS),$(PNR_DESIGN)),25,45)
 export PLACE_DENSITY_LB_ADDON = 0.10
 
 # Timing repair
