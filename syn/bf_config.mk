@@ -34,6 +34,6 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 # Timing repair
 export TNS_END_PERCENT = 100
 
-# Hooks shared with the tracker's layout
-export PRE_CTS_TCL = $(BF_SYN_DIR)/reset_timing.tcl
+# Hooks: ports and reset timed again before the clock tree, and the figures of the final stage
+export PRE_CTS_TCL = $(BF_SYN_DIR)/bf_pre_cts.tcl
 export POST_FINAL_REPORT_TCL = $(BF_SYN_DIR)/final_figures.tcl

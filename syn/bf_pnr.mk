@@ -28,7 +28,7 @@ BF_HEAVY_RUN ?=
 
 BF_PNR_CONFIG := syn/bf_config.mk
 BF_PNR_SDC := syn/bf_pnr.sdc
-BF_PNR_DEPS := $(BF_PNR_CONFIG) $(BF_PNR_SDC) syn/reset_timing.tcl syn/final_figures.tcl tools/pnr.mk
+BF_PNR_DEPS := $(BF_PNR_CONFIG) $(BF_PNR_SDC) syn/bf_pre_cts.tcl syn/reset_timing.tcl syn/final_figures.tcl tools/pnr.mk
 BF_MACRO_LIBS := $(foreach m,$(BF_MACROS),$(LIB_DIR)/$(m).lib)
 
 BF_PNR_SYNTH_NETLISTS := $(foreach d,$(BF_PNR_DESIGNS) bf_top,$(BUILD)/pnr/$(d)/synth.v)

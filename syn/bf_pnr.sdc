@@ -20,10 +20,19 @@ set output_min -20
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
 
-set_input_delay -clock clk -max $unit_max $inputs
-set_input_delay -clock clk -min $input_min $inputs
-set_output_delay -clock clk -max $unit_max $outputs
-set_output_delay -clock clk -min $output_min $outputs
+# The partner flops hang off the same clock tree as ours. Once the tree is built, bf_pre_cts.tcl
+# reads this file again with port_reference set to the clock pin of one of our flops, so the port
+# delays count from the clock's arrival there. Counted from the clock port instead, every input
+# missed hold by the tree's whole insertion delay.
+set reference_args {}
+if {[info exists port_reference]} {
+  set reference_args [list -reference_pin $port_reference]
+}
+
+set_input_delay -clock clk -max $unit_max {*}$reference_args $inputs
+set_input_delay -clock clk -min $input_min {*}$reference_args $inputs
+set_output_delay -clock clk -max $unit_max {*}$reference_args $outputs
+set_output_delay -clock clk -min $output_min {*}$reference_args $outputs
 
 # Ports of the chip's buses, where a unit that owns them is laid out alone or in the top
 set chip_inputs [get_ports -quiet {
@@ -38,10 +47,10 @@ set chip_outputs [get_ports -quiet {
   axi_awprot* axi_wvalid axi_wdata* axi_wstrb* axi_wlast axi_bready
 }]
 if {[llength $chip_inputs] > 0} {
-  set_input_delay -clock clk -max $chip_max $chip_inputs
+  set_input_delay -clock clk -max $chip_max {*}$reference_args $chip_inputs
 }
 if {[llength $chip_outputs] > 0} {
-  set_output_delay -clock clk -max $chip_max $chip_outputs
+  set_output_delay -clock clk -max $chip_max {*}$reference_args $chip_outputs
 }
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
