@@ -54,13 +54,14 @@ $(BF_PNR_SYNTH_NETLISTS): $(BUILD)/pnr/%/synth.v: $(RTL_DEPS) $(BF_PNR_SDC) tool
 	@findings=$$($(call pnr_synth_findings,$(@D)/synth.log)); \
 	if [ -n "$$findings" ]; then echo "$$findings"; rm -f $@; echo "synthesis for layout of $*: findings above"; exit 1; fi
 
-# Layout, in two calls of the flow as for the tracker
+# Layout, in two calls of the flow as for the tracker. The first only copies the netlist, so it
+# runs without the heavy-run command.
 bf_flow_vars = PNR_DESIGN=$(1) PNR_TOP=$(bf_top_$(1)) PNR_NETLIST=$(abspath $(BUILD)/pnr/$(1)/synth.v)
 
 $(BF_PNR_ROUTED_NETLISTS): $(BUILD)/pnr/%/route.v: $(BUILD)/pnr/%/synth.v $(BF_PNR_DEPS)
 	@rm -rf $(@D)/flow
 	@echo "layout of $*: $(@D)/flow.log"
-	@if $(BF_HEAVY_RUN) $(call pnr_flow_run,$(BF_PNR_CONFIG),$(@D)/flow,synth,$(call bf_flow_vars,$*)) > $(@D)/flow.log 2>&1 && \
+	@if $(call pnr_flow_run,$(BF_PNR_CONFIG),$(@D)/flow,synth,$(call bf_flow_vars,$*)) > $(@D)/flow.log 2>&1 && \
 	  $(BF_HEAVY_RUN) $(call pnr_flow_run,$(BF_PNR_CONFIG),$(@D)/flow,finish,$(call bf_flow_vars,$*) \
 	    -o $(call pnr_flow_results,$*)/1_2_yosys.v -o $(call pnr_flow_results,$*)/1_2_yosys.sdc) \
 	    >> $(@D)/flow.log 2>&1; then :; else tail -n 30 $(@D)/flow.log; exit 1; fi
