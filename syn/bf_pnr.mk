@@ -74,7 +74,8 @@ $(BF_PNR_FIGURES): $(BUILD)/pnr/%/figures.txt: $(BUILD)/pnr/%/route.v scripts/pn
 # Equivalence
 # Each routed unit, and the reduced top from synthesis, against the RTL at the same sizes. The
 # reference reads the inverted reset synchronizer, as the tracker's does, and the proof of that
-# copy is shared with the tracker.
+# copy is shared with the tracker. The time is taken inside the heavy-run command, so a wait for
+# its lock is not counted.
 BF_EQ_DIR := $(BUILD)/bf-equivalence
 BF_EQ_NETLISTS ?= bf_top/synth $(foreach d,$(BF_PNR_DESIGNS),$(d)/route)
 BF_EQ_RESULTS := $(foreach n,$(BF_EQ_NETLISTS),$(BF_EQ_DIR)/$(subst /,-,$(n)).result)
@@ -114,9 +115,9 @@ $(BF_EQ_RESULTS): $(BF_EQ_DIR)/%.result: $$(BF_EQ_DIR)/$$(call eq_design,$$*)/re
 	@cp -rl $(BUILD)/pnr/$(call eq_design,$*)/stages $(basename $@)/in/stages
 	@$(call eq_job,$(basename $@),$(bf_top_$(call eq_design,$*)),$(BF_SYNTH_LIBS),clk)
 	@echo "equivalence of $*: $(basename $@)/run.log"
-	@start=$$(date +%s); \
-	if $(BF_HEAVY_RUN) bash -c '$(call eq_run,$(basename $@))' > $(basename $@)/run.log 2>&1; then code=0; else code=$$?; fi; \
-	echo $$(( $$(date +%s) - start )) > $(basename $@)/seconds; \
+	@if $(BF_HEAVY_RUN) bash -c 'start=$$(date +%s); $(call eq_run,$(basename $@)); code=$$?; \
+	  echo $$(( $$(date +%s) - start )) > $(abspath $(basename $@))/seconds; exit $$code' \
+	  > $(basename $@)/run.log 2>&1; then code=0; else code=$$?; fi; \
 	$(call eq_verdict,$$code) > $@; echo "$$(cat $@) $*"
 
 # Gate level
