@@ -119,7 +119,8 @@ help:
 	@echo "bf-mutants  beamformer mutant runs of the units in BF_UNITS=\"...\""
 	@echo "bf-test   the beamformer's unit tests and cases only"
 	@echo "ci-times  the targets of CI_TARGETS=\"...\" side by side, with each one's wall time"
-	@echo "pnr       layout of the reduced top, pst_norm and pst_peak at both corners, with their checks"
+	@echo "pnr       layout of the tracker (reduced top, pst_norm, pst_peak) and of the beamformer's units at"
+	@echo "          both corners, with their equivalence and gate-level checks"
 
 # Lint
 
@@ -509,6 +510,10 @@ $(CI_TARGETS:%=ci-%): ci-%:
 	$(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1 || code=$$?; \
 	echo "$* $$code $$(( $$(date +%s) - start ))" > $(CI_DIR)/$*.time; \
 	cat $(CI_DIR)/$*.log; exit $$code
+
+# Beamformer layout
+
+include syn/bf_pnr.mk
 
 # Mutants
 
