@@ -168,6 +168,11 @@ Cases
    * - ``geom_far_lateral``
      - Lines about 1,000 samples to one side at -20°, -10° and +15° with the tightest window that
        has no overflow, so that the window start must be exact
+   * - ``geom_window_start_lateral``, ``geom_window_formula_lateral``
+     - Lines reaching about 300 samples to the positive side at -20° and -19°, deep enough for the
+       16-element array to weight them, so that the last line sets the window start. With the
+       tightest window a start one word off in either direction overflows, and with the
+       specification's window length a start one word too high overflows in every band.
    * - ``address_top_records``, ``address_top_frame``
      - The last channel record, with the window running past its end, and the output frame each
        ending exactly at 2^40, bit-exact
