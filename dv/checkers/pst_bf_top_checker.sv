@@ -371,11 +371,40 @@ module pst_bf_top_checker #(
                              apb_pwdata
                              ));
 
-  // The access under way at the release may wait one more cycle, every later one completes at once
-  apb_no_wait_states :
+  // Push wait state
+  // The block decodes an access phase under way at the release as if it were a setup phase, so the
+  // model does the same.
+  logic apb_decode;
+  logic staging_write;
+  logic [1:0] staging_write_q;
+  logic push_wait_q;
+
+  assign apb_decode = released && apb_psel && (!apb_penable || !released_q);
+  assign staging_write = apb_decode && apb_pwrite && apb_paddr[9:6] != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staging_write_q <= '0;
+      push_wait_q <= 1'b0;
+    end else begin
+      staging_write_q <= {staging_write_q[0], staging_write};
+      push_wait_q <= apb_decode && apb_pwrite && apb_paddr[9:2] == CONTROL_ADDRESS[9:2]
+          && apb_pwdata[0] && staging_write_q[1];
+    end
+  end
+
+  // The access under way at the release may wait one more cycle. Later, only a push set up two
+  // cycles after a staging write waits, in its first access cycle and no other.
+  apb_push_wait_state :
   assert property (@(posedge clk) disable iff (!released)
-      apb_psel && apb_penable && released_q |-> apb_pready)
-  else pst_bf_probe_pkg::failed($sformatf("APB wait state on an access to %03h", apb_paddr));
+      apb_psel && apb_penable && released_q |-> apb_pready == !push_wait_q)
+  else
+    pst_bf_probe_pkg::failed($sformatf(
+                             "APB PREADY %b on an access to %03h, a wait state %s due",
+                             apb_pready,
+                             apb_paddr,
+                             push_wait_q ? "was" : "was not"
+                             ));
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
