@@ -234,8 +234,8 @@ The job runs as a chain of stages, and each stage waits only for the one before 
    * - One band and angle
      - max(G x B_b + g, T_load + 16)
      - The groups run back to back while the next window loads into the other half, and that
-       half is refilled 16 cycles after the last token that reads it. g covers the waits before
-       groups, below.
+       half's next load is offered 16 + ``DIST_LATENCY`` cycles after the last token that reads
+       it. g covers the waits before groups, below.
    * - Last depth to the last output
      - 17
      - ``LANE_LATENCY``, the three tree stages and the four sum stages to ``sum_wdma_out``
@@ -264,7 +264,18 @@ The stage bounds are checked as far as the proofs reach. With 4 elements and 32-
 the read manager is proved never to hold more than 16 bursts and to pair the beats of every burst.
 For a job of one group of up to 4 lines and one 16-sample band, with AXI waits of at most one
 cycle, the write manager is proved to be idle with every response back within D_w cycles of its
-last output:
+last output.
+
+Two terms of the band and angle stage are proved for the sequencer by induction, for one job of 1
+to 8 lines, 16 or 32 samples in 16-sample bands and 1 or 2 angles, with any load, seed, lane and
+credit timing. A group's B_b tokens come back to back once it starts, so its tokens take exactly
+B_b cycles. A half's next load is never offered earlier than 16 + ``DIST_LATENCY`` cycles after
+the last token of a group on that half, and a load that is waiting for the half is offered exactly
+then. The same proof shows that no lane read of a half is in flight while it is filled. It takes
+the lanes' side as given: a lane reads a half only after a descriptor or token of a group on it,
+and its data arrive at most ``DIST_LATENCY`` + ``LANE_LATENCY`` - 1 + ``CHBUF_READ_LATENCY`` = 13
+cycles later, because a lane drops its last prefetch when the group's last token leaves its
+pipeline.
 
 .. list-table:: Proved stage bounds
    :header-rows: 1
@@ -277,10 +288,18 @@ last output:
      - 34 cycles
      - a = 1, w = 2, one group of 1 to 4 lines
      - ``build/formal/bf_wdma/bf_wdma.result``
+   * - Tokens of one group
+     - B_b cycles, back to back
+     - B_b = 16, one job of up to 2 bands and 2 angles
+     - ``build/formal/bf_half/bf_half.result``
+   * - Half refill after its last token
+     - 16 + ``DIST_LATENCY`` = 17 cycles
+     - as above, with the next load waiting
+     - ``build/formal/bf_half/bf_half.result``
 
-The other stages, and the write drain of jobs with more groups, rest on the fixed latencies of the
-sequencer, the seed unit, the lanes and the sum unit and on the argument above. They have no proof
-of their own yet.
+The other stages, the waits g and the write drain of jobs with more groups rest on the fixed
+latencies of the sequencer, the seed unit, the lanes and the sum unit and on the argument above.
+They have no proof of their own yet.
 
 Clock and budgets
 -----------------
