@@ -13,7 +13,8 @@ refill: mode cover
 refill: depth 50
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+refill: smtbmc yices
 
 [script]
 read_slang -G MAX_JOB_ANGLES=2 pst_bf_pkg.sv pst_bf_seq_window.sv pst_bf_seq_load.sv pst_bf_seq_token.sv pst_bf_seq.sv formal_bf_half.sv --top formal_bf_half
