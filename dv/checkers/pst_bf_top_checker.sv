@@ -399,12 +399,9 @@ module pst_bf_top_checker #(
   assert property (@(posedge clk) disable iff (!released)
       apb_psel && apb_penable && released_q |-> apb_pready == !push_wait_q)
   else
-    pst_bf_probe_pkg::failed($sformatf(
-                             "APB PREADY %b on an access to %03h, a wait state %s due",
-                             apb_pready,
-                             apb_paddr,
-                             push_wait_q ? "was" : "was not"
-                             ));
+    pst_bf_probe_pkg::failed(
+        $sformatf(
+        "APB PREADY %b on an access to %03h, expected %b", apb_pready, apb_paddr, !push_wait_q));
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
