@@ -47,7 +47,7 @@ BLOCK = BLOCKS["tracker"]
 TABLE = ROOT / BLOCK["table"]
 WORK = ROOT / BLOCK["work"]
 UNITS = BLOCK["units"]
-COPIED = ["Makefile", "rtl", "dv", "scripts", "tools", "lint"]
+COPIED = ["Makefile", "rtl", "dv", "scripts", "tools", "lint", "syn"]
 MAX_WAIVED = 2
 PROOF_TIMEOUT = 600
 
