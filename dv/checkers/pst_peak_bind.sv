@@ -1,5 +1,8 @@
 // Checker binding for pst_peak
-bind pst_peak pst_peak_checker u_pst_peak_checker (
+bind pst_peak pst_peak_checker #(
+    .ARRAY_ROWS(ARRAY_ROWS),
+    .ARRAY_COLS(ARRAY_COLS)
+) u_pst_peak_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .norm_peak_valid  (norm_peak_valid),
@@ -16,5 +19,11 @@ bind pst_peak pst_peak_checker u_pst_peak_checker (
     .fit_axial_minus  (fit_minus_q[0]),
     .fit_axial_plus   (fit_plus_q[0]),
     .fit_lateral_minus(fit_minus_q[1]),
-    .fit_lateral_plus (fit_plus_q[1])
+    .fit_lateral_plus (fit_plus_q[1]),
+    .argmax_done      (best_done),
+    .argmax_value     (best_value),
+    .argmax_row       (best_row),
+    .argmax_col       (best_col),
+    .argmax_index     (best_index),
+    .argmax_es_zero   (best_es_zero)
 );
