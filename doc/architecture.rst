@@ -128,6 +128,17 @@ axis with one serial divider, sets the edge, zero-energy and out-of-frame flags,
 threshold and hands the record to ``pst_wdma``. It takes under 120 cycles per point, so it keeps
 pace with its array.
 
+The argmax ranks candidates by a key: the lane value, then the place in the tie order (abs(b),
+abs(a), b and a). The key is formed once, in the register that takes the candidate and its
+position, and travels with it. We compare the value part and the tie part of two keys side by
+side, each in a tree of greater and equal bits, and join the two results with one gate. A beat
+takes four cycles to reach the running best. In the first cycle its four candidates are
+registered, in the second all six pairs of them are compared, in the third the beat's winner is
+selected from those registered outcomes, and in the fourth the winner is compared with the running
+best and taken if it ranks higher. Only that last compare drives its own select in the same cycle,
+because a beat arrives in every cycle and the loop cannot be cut. The result is final four cycles
+after the last beat of the point.
+
 Records and ordering
 --------------------
 
