@@ -3,8 +3,8 @@
 // A candidate's key is its lane value followed by its place in the tie order, and we compare the
 // two parts apart, as the value key and the tie key. The first stage registers each candidate
 // with its centre distances, the second compares all six pairs of the beat, the third selects the
-// beat's winner one-hot and the fourth keeps the running best, which is final four cycles after
-// the last beat and holds until the next point starts.
+// beat's winner from those outcomes and the fourth keeps the running best, which is final four
+// cycles after the last beat and holds until the next point starts.
 module pst_peak_argmax
   import pst_pkg::NORM_LANES, pst_pkg::LANE_W;
 #(
