@@ -1,8 +1,8 @@
-# The receive-distance walk at full width against the rounded root, by induction of depth 1 in
-# two parts: the exact forms against the reference root, and the walk's halves against the forms
+# The receive-distance walk at full width, by induction of depth 1: the walk's carry-deferred
+# halves equal the exact forms of the recurrence. That the exact forms give the rounded root is
+# bf_walk_reference.sby.
 [tasks]
 walk
-reference
 
 [options]
 mode prove
@@ -13,7 +13,6 @@ timeout 1200
 smtbmc bitwuzla
 
 [script]
-reference: read_slang -G PART=0 pst_bf_pkg.sv pst_bf_lane_walk.sv formal_bf_walk.sv --top formal_bf_walk
 walk: read_slang -G PART=1 pst_bf_pkg.sv pst_bf_lane_walk.sv formal_bf_walk.sv --top formal_bf_walk
 prep -flatten -top formal_bf_walk
 async2sync
