@@ -129,8 +129,8 @@ BF_GATE_DIR := $(BUILD)/gate/bf
 BF_GATE_CASE ?= dv/gate/bf_reduced_small.json
 BF_GATE_NETLIST := $(BF_GATE_DIR)/netlist.v
 BF_GATE_DEPS := $(wildcard dv/gate/bf_*) $(BF_TB_DEPS) $(BF_MODEL_DEPS) tools/gate.mk tools/bf_gate.mk
-bf_gate_gen = python3 dv/gate/bf_reduced.py --sizes "$(BF_GATE_SIZES)" $(BF_GATE_CASE) --out $(1)
-bf_gate_check = python3 dv/model/bf_check.py $(BF_GATE_CASE) --out $(1)
+bf_gate_gen = python3 dv/model/bf_gen.py $(BF_GATE_CASE) --out $(1) --sizes "$(BF_GATE_SIZES)"
+bf_gate_check = python3 dv/model/bf_check.py $(BF_GATE_CASE) --out $(1) --sizes "$(BF_GATE_SIZES)"
 BF_GATE_RESULTS := $(BF_GATE_DIR)/rtl-case.result $(BF_GATE_DIR)/synth-case.result \
   $(BF_GATE_DIR)/synth-reset.result
 
