@@ -221,6 +221,11 @@ module pst_bf_seq_checker
   )))
   else $error("pst_bf_seq: load request changed before it was taken");
 
+  // The read side takes no new load once the job stops, so a waiting load is withdrawn
+  a_load_withdrawn_at_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_unit_abort |-> !seq_rdma_load_valid)
+  else $error("pst_bf_seq: load offered while the job stops");
+
   // Group commands
   a_command_after_start :
   assert property (@(posedge clk) disable iff (!rst_n)
