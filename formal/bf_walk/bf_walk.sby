@@ -1,8 +1,8 @@
-# The receive-distance walk at full width against the rounded root, by induction of depth 1 in
-# two parts: the exact forms against the reference root, and the walk's halves against the forms
+# The walk's carry-deferred halves against the exact forms at full width, by induction of depth 1.
+# The forms' pick and range are assumed here, and the reference proof in bf_walk_reference.sby
+# shows that they hold under the geometry.
 [tasks]
 walk
-reference
 
 [options]
 mode prove
@@ -13,8 +13,7 @@ timeout 1200
 smtbmc bitwuzla
 
 [script]
-reference: read_slang -G PART=0 pst_bf_pkg.sv pst_bf_lane_walk.sv formal_bf_walk.sv --top formal_bf_walk
-walk: read_slang -G PART=1 pst_bf_pkg.sv pst_bf_lane_walk.sv formal_bf_walk.sv --top formal_bf_walk
+read_slang pst_bf_pkg.sv pst_bf_lane_walk.sv formal_bf_walk_pkg.sv formal_bf_walk.sv --top formal_bf_walk
 prep -flatten -top formal_bf_walk
 async2sync
 dffunmap
@@ -23,4 +22,5 @@ opt_clean
 [files]
 ../../rtl/pst_bf_pkg.sv
 ../../rtl/pst_bf_lane_walk.sv
+formal_bf_walk_pkg.sv
 formal_bf_walk.sv
