@@ -1,6 +1,6 @@
-# The receive-distance walk at full width, by induction of depth 1: the walk's carry-deferred
-# halves equal the exact forms of the recurrence. That the exact forms give the rounded root is
-# bf_walk_reference.sby.
+# The walk's carry-deferred halves against the exact forms at full width, by induction of depth 1.
+# The forms' pick and range are assumed here, and the reference proof in bf_walk_reference.sby
+# shows that they hold under the geometry.
 [tasks]
 walk
 
@@ -13,7 +13,7 @@ timeout 1200
 smtbmc bitwuzla
 
 [script]
-walk: read_slang -G PART=1 pst_bf_pkg.sv pst_bf_lane_walk.sv formal_bf_walk.sv --top formal_bf_walk
+read_slang pst_bf_pkg.sv pst_bf_lane_walk.sv formal_bf_walk_pkg.sv formal_bf_walk.sv --top formal_bf_walk
 prep -flatten -top formal_bf_walk
 async2sync
 dffunmap
@@ -22,4 +22,5 @@ opt_clean
 [files]
 ../../rtl/pst_bf_pkg.sv
 ../../rtl/pst_bf_lane_walk.sv
+formal_bf_walk_pkg.sv
 formal_bf_walk.sv
