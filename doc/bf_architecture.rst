@@ -147,9 +147,16 @@ then on the lane walks: the next distance is the old one plus a step u, where u 
 previous step by -1 to +2 (the second difference of the distance is at most 16 d^2 / r^3 in 1/64
 sample, at most 1 for r of 16 samples or more). Of the four candidate steps exactly one keeps the
 residual in its range 0 to 8 RX, so the walk gives the exact integer square root at every depth.
-This recurrence is the one loop in the block that cannot be pipelined. The residual is about 22
-bits wide, and the lane forms the candidates' thresholds a cycle ahead, so that the loop is a set
-of narrow compares and a select.
+This recurrence is the one loop in the block that cannot be pipelined, so the walk keeps the
+compares out of it. It holds three forms of the residual as registers, G, G - 8P and G - 16P - 8
+against the root P that a kept step gives, and picks the step change from their sign bits alone.
+Each form has its own rise to the next depth, formed a depth ahead from the walk's own copy of
+t_step, so every candidate next value is a register, its rise and one shifted root, added in one
+carry-save level and one carry-propagate add before the 4:1 select. The 26-bit forms are held as
+two 13-bit halves whose carry is added on the next step, because a full-width add was built as a
+ripple chain. The price is area: a walk holds about twice the adders of the compare form, and a lane
+has four walks. The proofs in ``formal/bf_walk`` show that the halves equal the exact recurrence and
+that the recurrence picks the rounded root at every step.
 
 The weight index needs a multiply per line and segment (the line's aperture term F \|DX\| times the
 segment's reciprocal), so one multiplier per lane is shared by its four lines over the 16 depths of
