@@ -317,13 +317,14 @@ The job runs as a chain of stages, and each stage waits only for the one before 
        manager at most 16 at a time, and each frees its place at most a + r + 3 cycles after it
        enters the address slice (two slice flops and the registered last beat).
    * - One band and angle
-     - max(G x B_b + g, T_load + 16)
+     - max(G x B_b + g, T_load + 17)
      - The groups run back to back while the next window loads into the other half, and that
        half's next load is offered 16 + ``DIST_LATENCY`` cycles after the last token that reads
        it. g covers the waits before groups, below.
    * - Last depth to the last output
-     - 17
-     - ``LANE_LATENCY``, the three tree stages and the four sum stages to ``sum_wdma_out``
+     - 20
+     - ``ARRAY_LATENCY`` = ``DIST_LATENCY`` + ``LANE_LATENCY`` = 13, then the tree and sum stages to
+       ``sum_wdma_out``
    * - Last output to the last response
      - D_w
      - The write manager's drain, proved below at the proof size
@@ -333,7 +334,7 @@ The job runs as a chain of stages, and each stage waits only for the one before 
        (``IDLE_HOLD``), and the idle flags and the done pulse are registered
 
 The job therefore ends within
-16 + T_load + (sum over bands and angles of max(G x B_b + g, T_load + 16)) + 17 + D_w + 22 cycles
+16 + T_load + (sum over bands and angles of max(G x B_b + g, T_load + 17)) + 20 + D_w + 22 cycles
 of its start. The waits g are zero at full size, because a group's seeds are out about 150 cycles
 after the previous group started, well inside a 256-sample band, and the transpose credits return
 within one group. For short bands g is at most ``ANGLE_MIN_CYCLES`` at the first group of each
