@@ -118,23 +118,21 @@ versions are in `tools/README.rst`.
 | Largest displacement error against a double-precision fit, peak NCC at least 0.3 | 0.00057 sample | at most 1/256 sample | `make test` (case `accuracy`) |
 | RMS axial error on speckle, shifts from -3 to +3 samples | 0.021 sample | at most 0.05 sample | `make test` (case `speckle_shifts`) |
 | Record latency from dispatch and dispatch gap, every point of every top-level case | largest 311 and 156 cycles | at most 1,024 and 4,096 cycles | `make test` |
-| Worst negative slack at the slow corner, 575 MHz, full size | -26.8 ps (total -0.54 ns) | 0 | `make synth` |
-| Worst slack from an input port and to an output port, full size | +205.1 ps (`apb_paddr`) and +879.1 ps (`axi_wstrb`) | 0 or more | `make synth` |
+| Worst negative slack at the slow corner, 575 MHz, full size | -51.2 ps (total -1.04 ns), all in the band's dispatch | 0 | `make synth` |
+| Worst slack from an input port and to an output port, full size | +90.8 ps (`apb_paddr`) and +879.1 ps (`axi_wstrb`) | 0 or more | `make synth` |
 | Worst slack by synthesis's estimate of the layout, full size | +6 ps | 0 or more | `make synth` |
-| Cells and area of the full-size design | 1,032,755 cells, 176,367 um2 | | `make synth` |
+| Cells and area of the full-size design | 1,034,380 cells, 176,595 um2 | | `make synth` |
 | Inferred memory over 4,096 bits outside the RAM wrapper | none | none | `make synth` |
-| Setup and hold slack at WC and BC, reduced top, 575 MHz | setup 91.5 and 641.9 ps, hold 41.4 and 12.3 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
-| Setup and hold slack at WC and BC, `pst_norm` and `pst_peak` alone, full size | setup at least 305.1 ps, hold at least 13.2 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
+| Setup and hold slack at WC and BC, reduced top, 575 MHz | setup 252.0 and 709.7 ps, hold 45.2 and 12.4 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
+| Setup and hold slack at WC and BC, `pst_norm` and `pst_peak` alone, full size | setup at least 325.5 ps, hold at least 11.2 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
 | Routed and synthesized netlists proved equal to the RTL | reduced top (both), `pst_norm`, `pst_peak` | proved | `make pnr` (`pnr-equivalence`) |
 | Bit-exact case and reset from X on the reduced top's netlists | pass, synthesized and routed | pass | `make pnr` (`pnr-gate`) |
 | RTL line and branch coverage, with the exclusions of `dv/coverage_waivers.txt` | lines 3,188 of 3,206 (99.4 %), branches 6,593 of 6,648 (99.2 %), 57 cover points all hit | at least 90 % | `make coverage` |
 | Mutants, 29 drawn lines across the units | 28 killed, 1 proved equivalent by eqy (m23), none waived | every one killed or proved equivalent, at most 2 waived | `make mutants` |
 | Proofs at reduced sizes | band safety and progress by induction, array operand routing, PE stage enables, accumulation, drain and latencies unbounded for every sample value, read manager and write manager safety by induction, write manager job and take bounds, norm control latency and peak ready and record bounds | pass | `make formal` |
 
-The test, synthesis, layout and coverage rows, the proofs of the read and write managers and the
-mutants of the read and write managers, the registers and the peak unit were measured on the RTL
-with the AR output slice. The other proof and mutant rows were measured before it, on RTL that the
-slice and the port changes did not touch.
+The synthesis, layout, equivalence and gate-level rows were measured on the RTL with the argmax's
+split compares. The peak unit's proofs (`build/formal/peak`) were run again on it and pass.
 
 ## Layout
 
@@ -146,15 +144,15 @@ three close at both corners. The figures below come from `build/pnr/<design>/fig
 
 | Design | Setup slack WC, BC (ps) | Hold slack WC, BC (ps) | Cells | Cell area (um2) | Die area (um2) | DRC violations | Unrouted nets |
 |---|---|---|---|---|---|---|---|
-| Reduced `pst_top` | 91.5, 641.9 | 41.4, 12.3 | 304,652 and 10 RAM macros | 55,451.1 | 120,725.0 | 0 | 0 |
+| Reduced `pst_top` | 252.0, 709.7 | 45.2, 12.4 | 304,280 and 10 RAM macros | 55,438.5 | 120,946.1 | 0 | 0 |
 | `pst_norm` | 394.8, 903.9 | 56.2, 13.2 | 108,088 | 14,110.4 | 30,214.1 | 0 | 0 |
-| `pst_peak` | 305.1, 945.6 | 48.3, 17.8 | 4,986 and 4 RAM macros | 927.9 | 2,009.1 | 0 | 0 |
+| `pst_peak` | 325.5, 998.8 | 56.5, 11.2 | 5,885 and 4 RAM macros | 1,038.9 | 2,240.9 | 0 | 0 |
 
 `make pnr-equivalence` proves each routed netlist, and the reduced top's netlist from synthesis,
 equal to the RTL at the same size, with the RAM macros compared at their pins and the check
 against added pulses on clocks and clears left on. The reduced top is proved whole, in one run
-each for the synthesized and the routed netlist (557 s and 745 s on three threads, at a peak near
-10 GB). The ASAP7 flops store the complement of their D input, so the netlist's reset synchronizer
+each for the synthesized and the routed netlist (1,076 s and 742 s on three threads, at a peak
+near 10 GB). The ASAP7 flops store the complement of their D input, so the netlist's reset synchronizer
 holds the inverse of the RTL's, and the checker would not take its last flop as the source of the
 clears. The reference therefore reads `dv/equivalence/pst_reset_sync.sv`, the same synchronizer
 with its chain inverted, and a run of its own proves that copy equal to `rtl/pst_reset_sync.sv`
@@ -164,30 +162,28 @@ behind these steps are described in `tools/README.rst`.
 
 ## Release
 
-Release 1.0 is not made. `make pnr` passes, but `make synth` still reports negative slack at the
-slow corner for the full-size design, so its timing sign-off at 575 MHz is open (first item below).
-On this RTL `bash .ci/run` was run on a clean clone. Lint, test, elab, coverage, formal and the
-tracker's mutants passed, and of the beamformer's mutants one row had followed the wrong one of
-two identical lines. After that row was corrected, the lane's mutants were run again and all were
-killed. The known issues hold no data corruption, no hang and no missing feature.
+Release 1.0 of the tracker is not made, because `make synth` still reports negative slack at the
+slow corner for the full-size design (first item below). The argmax, whose compares failed before,
+now holds no failing path: the peak unit synthesized alone has +681 ps on its worst argmax path,
+and no argmax endpoint is among the ten worst of the full design. `make pnr` passes on this RTL,
+with every layout closed at both corners, every netlist proved equal to its RTL and the gate-level
+checks passed. The known issues hold no data corruption, no hang and no missing feature.
 
 ## Known issues
 
 Each line gives the issue and its reason. Tests that fail but stay in the suite are listed in
 `dv/known_issues.txt`.
 
-- Timing at 575 MHz is not met in `make synth` at the full size, by 26.8 ps (total 0.54 ns).
-  Every port meets its budget now that the AR channel has an output slice and no input reaches
-  more than a few gates, and `build/synth/summary.txt` lists the worst slack of each port. The
-  paths that fail are all inside the peak unit's argmax, from the lane to the pair registers and
-  from the pair to the beat registers, where synthesis builds the 39-bit key compare as a ripple
-  chain and then fans its result out to the 79 bits it selects. Registering the keys with the candidates took logic out
-  in front of that compare, but the run measured -154.9 ps on the same path, so the change was
-  taken back. Results move by up to 200 ps between runs of nearly the same RTL (a run on an
-  intermediate tree read -187.6 ps in the band's dispatch, which that tree had not changed),
-  because synthesis meets the clock by its own estimate of the layout (+6 ps) and sizes high
-  fan-out nets for that.
-  No timing exception is used apart from the reset paths.
+- Timing at 575 MHz is not met in `make synth` at the full size, by 51.2 ps (total 1.04 ns). The
+  ten worst endpoints are all in the band's dispatch, from the beat counter `cycle_q` to the SRAM
+  read enables `dispatch_load_sram_read_s0`, where the slot decode and the read mask sit in one
+  stage. An earlier run of the same argmax change with a one-hot beat select read -0.5 ps, all in
+  `pst_wstat`'s level-0 squares (a 12-bit square in one stage), so the failing unit moves with the
+  run. Both paths want one more register stage (a predecoded slot count in the dispatch, and the
+  square split into partial products and an add), which has not been done. Results move by up to
+  200 ps between runs of nearly the same RTL, because synthesis meets the clock by its own estimate
+  of the layout (+6 ps here) and sizes high fan-out nets for that. The worst input port,
+  `apb_paddr`, has +90.8 ps. No timing exception is used apart from the reset paths.
 - The array sum proofs leave the multiplier's arithmetic out, because every PE's product register
   is a free value in them. The corr unit test runs a free-running PE through all 2^24 operand
   pairs, and a proof ties the array's gated PEs to that PE. A direct proof of the 12 by 12
@@ -207,8 +203,6 @@ Each line gives the issue and its reason. Tests that fail but stay in the suite 
 - At the reduced size of the gate-level test every point is a lateral edge, so no record is valid
   and the threshold path is not exercised at gate level. The CONFIG register reads the full-size
   geometry there too, as the specification fixes it.
-- The tracker's mutant table has 29 rows. The line of m12 was replaced by the AR output slice, so
-  the row left the table, and no line has been drawn in its place yet.
 - Line coverage counts procedural lines only, because Verilator does not count continuous
   assignments, so the line figure overstates what was exercised.
 - Two cover points are excluded with their reason in `dv/coverage_waivers.txt`: read
