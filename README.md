@@ -250,14 +250,18 @@ compounded frame over its own AXI4 write port, in the tracker's frame format.
   table, four carry-save adder trees and 34-bit compound sums over the angles
 - Output rounding and saturation to 12 bits, window-overflow flag and count, read and write error
   aborts and a software abort that leave the next job clean
+- A push check that refuses a job whose channel records or output frame would pass 2^40
+- Registered distribution to the lanes: each group of 16 lanes gets the token, the next group's
+  descriptor, its seeds and its job fields through a register stage of its own, returns one
+  registered ready bit, and reduces its products by a first adder-tree stage beside it
 
 The ports, registers and arithmetic are specified bit-exactly in `doc/bf_interface.rst`. The design
 is explained in `doc/bf_architecture.rst`, the review of its plan in `doc/bf_design_review.rst` and
-the test plan in `doc/bf_testplan.rst`. `make lint test elab` covers the beamformer too. Its full
-frames and the throughput case run in Verilator only, because the targets are measured there.
-`make bf-synth` synthesizes it at the full size outside CI, and `make bf-mutants` runs its mutant
-table (`dv/mutants/bf_table.csv`) in CI. Its Verilator model is compiled at low optimization,
-because the C++ of 128 lanes takes over an hour at the default.
+the test plan in `doc/bf_testplan.rst`. `make lint test elab` covers the beamformer too. Its
+functional cases run on a 16-element build, and the cases that measure a figure of the full design
+run at 128 elements in Verilator only (see Build and test). `make bf-synth` synthesizes it at the
+full size outside CI, `make pnr` lays out its units, and `make bf-mutants` runs its mutant table
+(`dv/mutants/bf_table.csv`) in CI.
 
 ### Measured results
 
