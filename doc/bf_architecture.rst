@@ -352,7 +352,7 @@ For a job of one group of up to 4 lines and one 16-sample band, with AXI waits o
 cycle, the write manager is proved to be idle with every response back within D_w cycles of its
 last output.
 
-Two terms of the band and angle stage are proved for the sequencer by induction, for one job of 1
+Two terms of the band and angle stage were proved for the sequencer by induction, for one job of 1
 to 8 lines, 16 or 32 samples in 16-sample bands and 1 or 2 angles, with any load, seed, lane and
 credit timing. A group's B_b tokens come back to back once it starts, so its tokens take exactly
 B_b cycles. A half's next load is never offered earlier than 16 + ``DIST_LATENCY`` cycles after
@@ -362,6 +362,9 @@ the lanes' side as given: a lane reads a half only after a descriptor or token o
 and its data arrive at most ``DIST_LATENCY`` + ``LANE_LATENCY`` - 1 + ``CHBUF_READ_LATENCY`` = 13
 cycles later, because a lane drops its last prefetch when the group's last token leaves its
 pipeline.
+That proof was written when ``LANE_LATENCY`` was 10. Since the lane gained two stages and the
+sequencer its abort mask at the last write response, one of its helper invariants fails, so the
+two terms are not proved on the present RTL (see the known issues).
 
 .. list-table:: Proved stage bounds
    :header-rows: 1

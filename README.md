@@ -267,35 +267,61 @@ full size outside CI, `make pnr` lays out its units, and `make bf-mutants` runs 
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Cycles per compounded frame, throughput geometry (192 x 2,048, 128 elements, 5 angles), four frames, 200-cycle read latency, 25 % stalls | 499,873 (1,150 frames per second) | at most 821,000 | `make test` (case `throughput`) |
+| Cycles per compounded frame, throughput geometry (192 x 2,048, 128 elements, 5 angles), four frames, 200-cycle read latency, 25 % stalls | 499,854 (1,150 frames per second) | at most 821,000 | `make test` (case `throughput`) |
 | Lane utilization over the four frames | 98.3 % | at least 90 % | `make test` (case `throughput`) |
 | Output words equal to the model, every case that completes | all | all | `make test` |
 | Point target envelope peak against its position | within 0.53 line and 0.5 sample | within 1 line and 1 sample | `make test` (cases `full_one_angle`, `accuracy_targets`) |
 | RMS difference from the double-precision delay-and-sum | 0.048 % and 0.063 % of the frame's peak | at most 1 % | `make test` (cases `full_one_angle`, `accuracy_targets`) |
-| Worst negative slack at the slow corner, 575 MHz, full size | -221.6 ps (total -174.7 ns) | 0 | `make bf-synth` |
-| Worst slack by synthesis's estimate of the layout, full size | +12 ps | 0 or more | `make bf-synth` |
-| Cells and area of the full-size design | 3,257,326 cells, 616,158 um2 | | `make bf-synth` |
-| Inferred memory over 4,096 bits outside the RAM wrapper | none | none | `make bf-synth` |
+| Worst negative slack at the slow corner, 575 MHz, full size | not measured on this RTL (the run ran out of memory), -221.6 ps on the RTL before the lane's restructuring | 0 | `make bf-synth` |
+| Setup and hold slack at WC and BC, every unit alone at full size | setup at least 67.0 ps, hold at least 12.1 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
+| Routed unit netlists and the reduced top's netlist proved equal to the RTL | all nine | proved | `make pnr` (`bf-pnr-equivalence`) |
+| Bit-exact case and reset from X on the reduced top's netlist | pass | pass | `make pnr` (`bf-pnr-gate`) |
+| RTL line and branch coverage on the 16-element build | lines 98.6 %, branches 98.0 %, 38 cover points all hit | at least 90 % | `make coverage` |
 | Mutants, 30 drawn lines across the units | 27 killed, 1 proved equivalent by eqy (b01), 2 waived (b02, b19) | every one killed or proved equivalent, at most 2 waived | `make bf-mutants` |
+| Proofs at the small size | write order and once per segment (one group, one band), completion queue never written full and nothing lost, read bursts paired and at most 16 outstanding with no address after an error, compound sums and read after write in the accumulator, walk equal to the rounded root (full width), push range check | pass | `make formal` |
+
+The throughput, accuracy and full-size case rows were measured on the RTL with the registered
+distribution and the lane's earlier pipeline (`LANE_LATENCY` 10). The lane's two added stages and
+the new walk came after, and on them every functional case passes on the 16-element build in
+Verilator and the lane and sum unit tests pass, but the full-size cases were not run again before
+this landing. The coverage row was measured before the lane's split, the layout, equivalence,
+gate-level, mutant and proof rows on this RTL. The mutant row counts b32, drawn on this RTL, as
+killed by the write error case with the sequencer checker's new rule, which a run of b32 alone
+showed in both simulators.
+
+### Release
+
+Release 1.0 of the beamformer is not made. Its full-size synthesis has not been run to its end on
+this RTL, so its timing sign-off at 575 MHz is open. Every unit closes in layout at full size, and
+the units' proofs, coverage, cases and mutants are in.
 
 ### Known issues
 
-- Timing at 575 MHz is not met in `make bf-synth`. The worst paths are inside the lanes: the
-  weighted product into the output register (-221.6 ps), the weight-index multiplier (-197.8 ps),
-  the first-word search of the next group (-197.0 ps) and the receive-distance walk, the block's
-  one loop that cannot be pipelined (-188.3 ps). Synthesis's estimate of the layout is met
-  (+12 ps). These paths are to be pipelined or split before layout, which has not been run. The
-  synthesis figures were measured before the lane's last two fixes (the prefetch take and the
-  sign of the sample index), which change a few gates of each lane, and were not run again.
-- The lanes are large. Each holds 3,675 flops (about 24,000 cells), so the 128 lanes are 3.1
-  million of the 3.3 million cells, and no area budget has been set against them.
-- No proofs, coverage measurement or layout have been run on the beamformer yet.
+- `make bf-synth` did not finish on this RTL. Synthesis of the full design grew to 18 GB and was
+  stopped by the operating system while other jobs shared the 24 GB machine, and a second run was
+  stopped at 11 GB for the same reason. The lane with the new walk is about 46,000 cells (`make pnr`,
+  `pnr-bf_lane`), so the full design is near 6 million cells, and the run needs the machine to
+  itself. Before the restructuring the worst paths were in the lanes (-221.6 ps). Laid out alone at
+  full size, the lane now has +281.3 ps of setup slack at the slow corner.
+- The walk is large. Its three residual forms with their own rises take about twice the adders of
+  the compare form, and the lane grew from 23,300 to about 46,000 cells. No area budget has been set
+  against it.
+- The half-ownership proof (`formal/bf_half`) fails at a helper invariant on this RTL and is listed
+  in `dv/known_issues.txt` with its reason. The half rules are asserted in every simulation.
+- The job completion bound is derived stage by stage in the architecture document. The read and
+  write managers' terms are proved. The token cadence and the half refill time are part of the
+  half-ownership proof, which fails on this RTL (above), and the seed, lane and sum terms have no
+  proof. The write order is proved for one group of one band only, because two groups
+  or two bands did not finish in five minutes, and is asserted in every simulation.
+- The beamformer's proofs fix the lines per group at 4, because the package fixes them.
 - Two mutants are waived with their reasons in the table: b02, whose stage valid only gates data
   loads that the seed unit samples at a fixed depth, and b19, whose extra wait never binds because
   the next group's seeds take longer.
 - The counts of a job that ends in error or abort depend on when it stopped, so the tests check
   them only against the whole job's counts.
-- No case covers addresses that wrap at 2^40, and no top-level case aims at same-cycle collisions
-  such as a push in the cycle a job starts or a completion posted while `COMPLETION` is read. The
-  registers unit was checked for them in a scratch testbench of its designer only.
-
+- The testbench's APB driver leaves an idle cycle between accesses, so the push wait state that
+  follows a staging write directly is checked only by the top checker's assertion and its proof, not
+  in a top-level case.
+- A unit laid out alone gives its neighbours 20 % of the cycle at its ports, with port delays counted
+  from one of its own flops once the clock tree is built. The wires between units, and across the
+  128-lane array, are not laid out together.
