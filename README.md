@@ -128,7 +128,7 @@ versions are in `tools/README.rst`.
 | Routed and synthesized netlists proved equal to the RTL | reduced top (both), `pst_norm`, `pst_peak` | proved | `make pnr` (`pnr-equivalence`) |
 | Bit-exact case and reset from X on the reduced top's netlists | pass, synthesized and routed | pass | `make pnr` (`pnr-gate`) |
 | RTL line and branch coverage, with the exclusions of `dv/coverage_waivers.txt` | lines 3,188 of 3,206 (99.4 %), branches 6,593 of 6,648 (99.2 %), 57 cover points all hit | at least 90 % | `make coverage` |
-| Mutants, 29 drawn lines across the units | 28 killed, 1 proved equivalent by eqy (m23), none waived | every one killed or proved equivalent, at most 2 waived | `make mutants` |
+| Mutants, 30 drawn lines across the units | 29 killed, 1 proved equivalent by eqy (m23), none waived | every one killed or proved equivalent, at most 2 waived | `make mutants` |
 | Proofs at reduced sizes | band safety and progress by induction, array operand routing, PE stage enables, accumulation, drain and latencies unbounded for every sample value, read manager and write manager safety by induction, write manager job and take bounds, norm control latency and peak ready and record bounds | pass | `make formal` |
 
 The synthesis, layout, equivalence and gate-level rows were measured on the RTL with the argmax's
