@@ -131,8 +131,9 @@ versions are in `tools/README.rst`.
 | Mutants, 30 drawn lines across the units | 29 killed, 1 proved equivalent by eqy (m23), none waived | every one killed or proved equivalent, at most 2 waived | `make mutants` |
 | Proofs at reduced sizes | band safety and progress by induction, array operand routing, PE stage enables, accumulation, drain and latencies unbounded for every sample value, read manager and write manager safety by induction, write manager job and take bounds, norm control latency and peak ready and record bounds | pass | `make formal` |
 
-The synthesis, layout, equivalence and gate-level rows were measured on the RTL with the argmax's
-split compares. The peak unit's proofs (`build/formal/peak`) were run again on it and pass.
+The synthesis, layout, equivalence, gate-level, test and mutant rows were measured on the RTL with
+the argmax's split compares, and `make formal` passed every tracker proof on it. The coverage row
+was measured on the RTL before that change.
 
 ## Layout
 
