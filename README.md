@@ -127,13 +127,13 @@ versions are in `tools/README.rst`.
 | Setup and hold slack at WC and BC, `pst_norm` and `pst_peak` alone, full size | setup at least 325.5 ps, hold at least 11.2 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
 | Routed and synthesized netlists proved equal to the RTL | reduced top (both), `pst_norm`, `pst_peak` | proved | `make pnr` (`pnr-equivalence`) |
 | Bit-exact case and reset from X on the reduced top's netlists | pass, synthesized and routed | pass | `make pnr` (`pnr-gate`) |
-| RTL line and branch coverage, with the exclusions of `dv/coverage_waivers.txt` | lines 3,188 of 3,206 (99.4 %), branches 6,593 of 6,648 (99.2 %), 57 cover points all hit | at least 90 % | `make coverage` |
+| RTL line and branch coverage, with the exclusions of `dv/coverage_waivers.txt` | lines 3,216 of 3,234 (99.4 %), branches 6,660 of 6,721 (99.1 %), 57 cover points all hit | at least 90 % | `make coverage` |
 | Mutants, 30 drawn lines across the units | 29 killed, 1 proved equivalent by eqy (m23), none waived | every one killed or proved equivalent, at most 2 waived | `make mutants` |
 | Proofs at reduced sizes | band safety and progress by induction, array operand routing, PE stage enables, accumulation, drain and latencies unbounded for every sample value, read manager and write manager safety by induction, write manager job and take bounds, norm control latency and peak ready and record bounds | pass | `make formal` |
 
 The synthesis, layout, equivalence, gate-level, test and mutant rows were measured on the RTL with
-the argmax's split compares, and `make formal` passed every tracker proof on it. The coverage row
-was measured on the RTL before that change.
+the argmax's split compares, and `make formal` passed every tracker proof on it. So was the
+coverage row.
 
 ## Layout
 
@@ -277,16 +277,16 @@ full size outside CI, `make pnr` lays out its units, and `make bf-mutants` runs 
 | Setup and hold slack at WC and BC, every unit alone at full size | setup at least 67.0 ps, hold at least 12.1 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
 | Routed unit netlists and the reduced top's netlist proved equal to the RTL | all nine | proved | `make pnr` (`bf-pnr-equivalence`) |
 | Bit-exact case and reset from X on the reduced top's netlist | pass | pass | `make pnr` (`bf-pnr-gate`) |
-| RTL line and branch coverage on the 16-element build | lines 98.6 %, branches 98.0 %, 38 cover points all hit | at least 90 % | `make coverage` |
+| RTL line and branch coverage on the 16-element build | lines 2,182 of 2,226 (98.0 %), branches 3,410 of 3,483 (97.9 %), 38 cover points all hit | at least 90 % | `make coverage` |
 | Mutants, 30 drawn lines across the units | 27 killed, 1 proved equivalent by eqy (b01), 2 waived (b02, b19) | every one killed or proved equivalent, at most 2 waived | `make bf-mutants` |
 | Proofs at the small size | write order and once per segment (one group, one band), completion queue never written full and nothing lost, read bursts paired and at most 16 outstanding with no address after an error, compound sums and read after write in the accumulator, walk equal to the rounded root (full width), push range check | pass | `make formal` |
 
-The throughput, accuracy and full-size case rows were measured on the RTL with the registered
-distribution and the lane's earlier pipeline (`LANE_LATENCY` 10). The lane's two added stages and
-the new walk came after, and on them every functional case passes on the 16-element build in
-Verilator and the lane and sum unit tests pass, but the full-size cases were not run again before
-this landing. The coverage row was measured before the lane's split, the layout, equivalence,
-gate-level, mutant and proof rows on this RTL. The mutant row counts b32, drawn on this RTL, as
+The throughput row was measured on the RTL with the registered distribution and the lane's
+earlier pipeline (`LANE_LATENCY` 10). On this RTL, with the lane's two added stages and the new
+walk, the full-size cases `accuracy_targets`, `full_one_angle` and `geom_far_lateral` pass with the
+same accuracy figures and every functional case passes on the 16-element build, but the
+throughput case and `full_eight_angles` had not finished when this was written. The coverage,
+layout, equivalence, gate-level, mutant and proof rows were measured on this RTL. The mutant row counts b32, drawn on this RTL, as
 killed by the write error case with the sequencer checker's new rule, which a run of b32 alone
 showed in both simulators.
 
