@@ -75,7 +75,10 @@ row to the one line that holds its text, and fails for a text that has gone or t
 more than once. `make mutants-draw` adds rows and keeps half of the table in control logic.
 
 The figures below were measured with two jobs on a shared eight-core machine whose load stood at
-about 20, so the times are upper bounds.
+about 20, on the RTL before the lane's restructuring, so the times are upper bounds. In a clean-clone
+`bash .ci/run` on this RTL, with eight cores shared with layout runs, `make coverage` took 2,315 s,
+`make formal` 1,876 s, the tracker's mutants 1,188 s, the beamformer's 1,119 s and `make lint`
+244 s.
 
 | Step | Time | Measured by |
 |---|---|---|
@@ -87,7 +90,6 @@ about 20, so the times are upper bounds.
 | Full-size cases `geom_far_lateral`, `accuracy_targets` and `full_one_angle` | 100 s, 67 s and 359 s | `make test` |
 | Full-size case `throughput` on one model thread, 499,873 cycles per frame | 2,555 s | `make test` |
 | Beamformer coverage, 33 tests with their three models, beside the `pst_corr` mutants | 564 s | `make coverage`, `make mutants` |
-| Beamformer coverage on 16 elements | lines 98.6 % (1,994 of 2,022), branches 98.0 % (6,833 of 6,969), 38 cover points all hit | `make coverage` |
 
 `make synth` (full-size synthesis and timing) and `make pnr` (layout, equivalence and gate-level
 checks) run outside CI. `make help` lists the targets. The tools behind each step and their
