@@ -296,7 +296,8 @@ showed in both simulators.
 
 Release 1.0 of the beamformer is not made. Its full-size synthesis has not been run to its end on
 this RTL, so its timing sign-off at 575 MHz is open. Every unit closes in layout at full size, and
-its coverage, cases and mutants and every proof but the half ownership pass.
+its coverage and mutants, every case that ran on this RTL and every proof but the half ownership
+pass.
 
 ### Known issues
 
