@@ -731,6 +731,11 @@ transfer takes place in a cycle where both are high. Signals are named source_de
        ``csr_unit_start``, the seeds of the group's elements, the next group and the token, each
        exactly ``DIST_LATENCY`` cycles after the original. The lanes take them on their
        ``csr_unit_*``, ``seed_lane_*`` and ``seq_lane_*`` ports.
+   * - ``top_lane_element``
+     - top, lane
+     - The lane's element index, a constant at each instance. The lane takes the seeds whose
+       element equals it. It is a port rather than a parameter, so the 128 lanes are one module,
+       which is synthesized once and simulated as one class.
    * - ``lane_seq_ready`` (``lane_dist_ready`` in ``pst_bf_top``)
      - lane, dist
      - One per lane: the next group's seeds and its first three words are held

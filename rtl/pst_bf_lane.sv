@@ -7,13 +7,14 @@
 // fixed pipeline to the weighted products. Word storage and group fields live in two banks chosen
 // by the group's parity, so the next group is prepared while the current one drains.
 module pst_bf_lane #(
-    parameter int unsigned ELEMENT = 0,
     parameter int unsigned ELEMENTS = pst_bf_pkg::ELEMENTS,
     parameter int unsigned WINDOW_WORDS = pst_bf_pkg::WINDOW_WORDS,
     localparam int unsigned ELEMENT_W = $clog2(ELEMENTS)
 ) (
     input logic clk,
     input logic rst_n,
+    // Tied off by the instance, so every lane is one module
+    input logic [ELEMENT_W-1:0] top_lane_element,
     // Only the window length and the weight table are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input pst_bf_pkg::bf_job_t csr_unit_job,
@@ -105,12 +106,12 @@ module pst_bf_lane #(
 
   // Next group
   pst_bf_lane_prep #(
-      .ELEMENT     (ELEMENT),
       .ELEMENTS    (ELEMENTS),
       .WINDOW_WORDS(WINDOW_WORDS)
   ) u_prep (
       .clk                       (clk),
       .rst_n                     (rst_n),
+      .top_lane_element          (top_lane_element),
       .csr_unit_start            (csr_unit_start),
       .job_word_top              (word_top),
       .seed_lane_seed_valid      (seed_lane_seed_valid),

@@ -8,7 +8,6 @@
 module pst_bf_lane_prep
   import pst_bf_pkg::*;
 #(
-    parameter int unsigned ELEMENT = 0,
     parameter int unsigned ELEMENTS = pst_bf_pkg::ELEMENTS,
     parameter int unsigned WINDOW_WORDS = pst_bf_pkg::WINDOW_WORDS,
     localparam int unsigned ELEMENT_W = $clog2(ELEMENTS),
@@ -17,6 +16,7 @@ module pst_bf_lane_prep
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [ELEMENT_W-1:0] top_lane_element,
     input logic csr_unit_start,
     input logic [WORDS_W-1:0] job_word_top,
 
@@ -115,7 +115,7 @@ module pst_bf_lane_prep
   endfunction
 
   // Seeds
-  assign seed_take = seed_lane_seed_valid && (seed_lane_seed_element == ELEMENT_W'(ELEMENT));
+  assign seed_take = seed_lane_seed_valid && (seed_lane_seed_element == top_lane_element);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

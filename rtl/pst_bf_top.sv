@@ -318,12 +318,12 @@ module pst_bf_top #(
       localparam int unsigned ELEMENT = group * DIST_LANES + offset;
 
       pst_bf_lane #(
-          .ELEMENT     (ELEMENT),
           .ELEMENTS    (ELEMENTS),
           .WINDOW_WORDS(WINDOW_WORDS)
       ) u_lane (
           .clk                   (clk),
           .rst_n                 (rst_sync_n),
+          .top_lane_element      (ELEMENT_W'(ELEMENT)),
           .csr_unit_job          (dist_lane_job),
           .csr_unit_start        (dist_lane_start),
           .seed_lane_seed_valid  (dist_lane_seed_valid),

@@ -32,11 +32,10 @@ module tb_lane;
   logic signed    [           LINES-1:0][PRODUCT_W-1:0] product;
   logic           [           LINES-1:0]                overflow;
 
-  pst_bf_lane #(
-      .ELEMENT(LANE_ELEMENT)
-  ) u_dut (
+  pst_bf_lane u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .top_lane_element      ($clog2(ELEMENTS)'(LANE_ELEMENT)),
       .csr_unit_job          (job),
       .csr_unit_start        (start),
       .seed_lane_seed_valid  (seed_valid),
