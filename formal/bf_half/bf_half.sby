@@ -7,6 +7,9 @@ prove
 refill
 
 [options]
+# The refill cover takes about 90 s of one core. A task still running after 300 s is stopped and
+# counts as failed.
+timeout 300
 prove: mode prove
 prove: depth 8
 refill: mode cover

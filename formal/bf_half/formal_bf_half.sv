@@ -4,9 +4,11 @@
 // side is ready and are done in order after any number of cycles. Seeds, setups, lane ready,
 // credits, idle flags, errors, aborts and every data field are free. One lane stands for the
 // array. It may read a half from any cycle in which the sequencer shows a descriptor or a token of
-// a group on that half until LANE_TAIL cycles later. A lane drops its last prefetch when the
-// group's last token leaves its pipeline, LANE_LATENCY - 1 stages after the distribution stage,
-// and the read then takes CHBUF_READ_LATENCY. A fill runs from the load handshake to its done.
+// a group on that half until LANE_TAIL cycles later. We bound a lane's last word request of a group
+// by the last stage of its token pipeline, LANE_LATENCY - 1 stages after the distribution stage,
+// and the read then takes CHBUF_READ_LATENCY. The lane drops that request when the token leaves
+// stage 9, so the bound holds for any lane that releases a bank within its pipeline. A fill runs
+// from the load handshake to its done.
 module formal_bf_half
   import pst_bf_pkg::CHBUF_READ_LATENCY;
   import pst_bf_pkg::DIST_LATENCY;
@@ -50,6 +52,19 @@ module formal_bf_half
 
   localparam int unsigned LANE_TAIL = DIST_LATENCY + LANE_LATENCY - 1 + CHBUF_READ_LATENCY;
   localparam int unsigned HALF_RELEASE = 16 + DIST_LATENCY;
+  localparam int unsigned READER_W = $clog2(LANE_TAIL + 1);
+  localparam int unsigned AGE_W = $clog2(HALF_RELEASE + 1);
+  localparam int unsigned COUNT_W = $clog2(BAND_SAMPLES + 1);
+
+  // The lane window ends this many cycles before the released half goes free. A window that
+  // reaches the release leaves a negative margin, and elaboration then stops with its length
+  // rather than the induction failing at a helper.
+  localparam int READ_MARGIN = int'(HALF_RELEASE) - 2 - int'(LANE_TAIL);
+
+  if (READ_MARGIN < 0) begin : g_window_check
+    $error("formal_bf_half: a lane read window of %0d cycles must end %0d cycles after the token",
+           LANE_TAIL, HALF_RELEASE - 2);
+  end
 
   // State codes of the sequencer's load walk
   localparam logic [2:0] LOAD_IDLE = 3'd0;
@@ -171,11 +186,11 @@ module formal_bf_half
   end
 
   // Lane reads
-  logic            descriptor_half_q;
-  logic            token_half_q;
-  logic            group_half;
-  logic [1:0]      lane_use;
-  logic [1:0][3:0] reader_q;
+  logic                     descriptor_half_q;
+  logic                     token_half_q;
+  logic                     group_half;
+  logic [1:0]               lane_use;
+  logic [1:0][READER_W-1:0] reader_q;
 
   assign group_half = seq_lane_token.first ? descriptor_half_q : token_half_q;
 
@@ -196,7 +211,7 @@ module formal_bf_half
       if (init_q) begin
         reader_q[half] <= '0;
       end else if (lane_use[half]) begin
-        reader_q[half] <= 4'(LANE_TAIL);
+        reader_q[half] <= READER_W'(LANE_TAIL);
       end else if (reader_q[half] != '0) begin
         reader_q[half] <= reader_q[half] - 1'b1;
       end
@@ -228,8 +243,8 @@ module formal_bf_half
   assign token_running  = u_seq.u_token.running_q;
 
   // Cycles since the last token of a group on each half
-  logic [1:0]      token_seen_q;
-  logic [1:0][4:0] token_age_q;
+  logic [1:0]            token_seen_q;
+  logic [1:0][AGE_W-1:0] token_age_q;
 
   for (genvar half = 0; half < 2; half++) begin : g_age
     always_ff @(posedge clk) begin
@@ -238,7 +253,7 @@ module formal_bf_half
         token_age_q[half]  <= '0;
       end else if (seq_lane_token.valid && group_half == 1'(half)) begin
         token_seen_q[half] <= 1'b1;
-        token_age_q[half]  <= 5'd1;
+        token_age_q[half]  <= AGE_W'(1);
       end else if (token_age_q[half] != '1) begin
         token_age_q[half] <= token_age_q[half] + 1'b1;
       end
@@ -246,8 +261,8 @@ module formal_bf_half
   end
 
   // Cycles since the last token of a half's last group, until that half's next load is offered
-  logic [1:0]      release_pending_q;
-  logic [1:0][4:0] release_age_q;
+  logic [1:0]            release_pending_q;
+  logic [1:0][AGE_W-1:0] release_age_q;
 
   for (genvar half = 0; half < 2; half++) begin : g_release
     always_ff @(posedge clk) begin
@@ -283,11 +298,11 @@ module formal_bf_half
   end
 
   // Tokens of the group under way
-  logic       group_open_q;
-  logic [4:0] token_count_q;
-  logic [4:0] token_index;
+  logic               group_open_q;
+  logic [COUNT_W-1:0] token_count_q;
+  logic [COUNT_W-1:0] token_index;
 
-  assign token_index = seq_lane_token.first ? 5'd1 : token_count_q + 1'b1;
+  assign token_index = seq_lane_token.first ? COUNT_W'(1) : token_count_q + 1'b1;
 
   always_ff @(posedge clk) begin
     if (init_q) begin
@@ -372,7 +387,7 @@ module formal_bf_half
                   == HALF_RELEASE - 1 && token_seen_q[half]);
         end
         if (half_releasing[half]) begin
-          assert (reader_q[half] == '0 || 32'(reader_q[half]) + 2
+          assert (reader_q[half] == '0 || 32'(reader_q[half]) + 32'(READ_MARGIN)
                   <= 32'(u_seq.u_load.half_release_count_q[half]));
           assert (u_seq.u_load.half_release_count_q[half] != '0);
           if (lane_use[half]) begin
