@@ -119,10 +119,13 @@ flight and a 200-cycle latency the port delivers about one beat per cycle, and w
 about 0.7, so the load is done after about 8,500 cycles. Words outside the channel record are
 written as zeros and never read from memory.
 
-A half is refilled only 16 + ``DIST_LATENCY`` cycles after the sequencer's last token of the last
-group that uses it. A lane can still have a word request of that half in flight up to then (it
-sees the token a cycle later, its slot comes every 8 cycles and the read takes 3), and a fill must
-never meet a read on one single-port RAM.
+A half's next load is offered only 16 + ``DIST_LATENCY`` = 17 cycles after the sequencer's last
+token of the last group that uses it, because a fill must never meet a lane read on one
+single-port RAM. The lanes see that token ``DIST_LATENCY`` cycles later and drop the group's last
+prefetch when it leaves stage 9 of their token pipeline. A lane's last read of the half is
+therefore taken at most 10 cycles after the token, and its word is back ``CHBUF_READ_LATENCY`` = 3
+cycles later, which leaves 4 cycles before the load is offered. The first fill write of the new
+window comes later still, after the load handshake and the read manager's own stages.
 
 Each RAM holds 8 elements of 32 words, so it serves 8 lanes. The lanes of a RAM take turns in
 fixed slots of one cycle in eight. A lane needs a new word at most every 15 cycles, because its
@@ -352,19 +355,22 @@ For a job of one group of up to 4 lines and one 16-sample band, with AXI waits o
 cycle, the write manager is proved to be idle with every response back within D_w cycles of its
 last output.
 
-Two terms of the band and angle stage were proved for the sequencer by induction, for one job of 1
+Two terms of the band and angle stage are proved for the sequencer by induction, for one job of 1
 to 8 lines, 16 or 32 samples in 16-sample bands and 1 or 2 angles, with any load, seed, lane and
-credit timing. A group's B_b tokens come back to back once it starts, so its tokens take exactly
-B_b cycles. A half's next load is never offered earlier than 16 + ``DIST_LATENCY`` cycles after
-the last token of a group on that half, and a load that is waiting for the half is offered exactly
-then. The same proof shows that no lane read of a half is in flight while it is filled. It takes
-the lanes' side as given: a lane reads a half only after a descriptor or token of a group on it,
-and its data arrive at most ``DIST_LATENCY`` + ``LANE_LATENCY`` - 1 + ``CHBUF_READ_LATENCY`` = 13
-cycles later, because a lane drops its last prefetch when the group's last token leaves its
-pipeline.
-That proof was written when ``LANE_LATENCY`` was 10. Since the lane gained two stages and the
-sequencer its abort mask at the last write response, one of its helper invariants fails, so the
-two terms are not proved on the present RTL (see the known issues).
+credit timing, and with errors and aborts at any cycle. A group's B_b tokens come back to back
+once it starts, so its tokens take exactly B_b cycles. A half's next load is never offered earlier
+than 16 + ``DIST_LATENCY`` cycles after the last token of a group on that half, and a load that is
+waiting for the half is offered exactly then. The same proof shows that no lane read of a half is
+in flight while it is filled.
+
+The proof takes the lanes' side as given. A lane reads a half only after a descriptor or token of a
+group on it, and its data arrive at most ``DIST_LATENCY`` + ``LANE_LATENCY`` - 1 +
+``CHBUF_READ_LATENCY`` = 15 cycles later. This bounds the lane's last request by the last stage of
+its pipeline, two stages after stage 9 where the present lane drops it, so the proof covers any lane
+that releases its bank within its pipeline. The window is formed from the package's latencies, so an
+added lane stage lengthens it. The proof's helpers need the window to end by 15 cycles after the
+token, two cycles before the release, and a longer window stops the proof at elaboration with its
+length. The simulation checker of the half rules uses the same window.
 
 .. list-table:: Proved stage bounds
    :header-rows: 1
