@@ -19,21 +19,24 @@ module pst_bf_seq_half_checker
     input logic seq_lane_next_valid
 );
 
-  // A lane drops its last prefetch of a group when the group's last token leaves its pipeline,
+  // A lane's last word request of a group is bounded by the last stage of its token pipeline,
   // LANE_LATENCY - 1 stages after the distribution stage, and the read takes CHBUF_READ_LATENCY.
+  // The counters take their widths from these, so a longer lane cannot wrap the window to zero.
   localparam int unsigned HALF_RELEASE = 16 + DIST_LATENCY;
   localparam int unsigned LANE_TAIL = DIST_LATENCY + LANE_LATENCY - 1 + CHBUF_READ_LATENCY;
+  localparam int unsigned READER_W = $clog2(LANE_TAIL + 1);
+  localparam int unsigned AGE_W = $clog2(HALF_RELEASE + 1);
 
-  logic            load_take;
-  logic            done_half_q;
-  logic [1:0]      fill_q;
-  logic            descriptor_half_q;
-  logic            token_half_q;
-  logic            group_half;
-  logic [1:0]      lane_use;
-  logic [1:0][3:0] reader_q;
-  logic [1:0]      token_seen_q;
-  logic [1:0][4:0] token_age_q;
+  logic                     load_take;
+  logic                     done_half_q;
+  logic [1:0]               fill_q;
+  logic                     descriptor_half_q;
+  logic                     token_half_q;
+  logic                     group_half;
+  logic [1:0]               lane_use;
+  logic [1:0][READER_W-1:0] reader_q;
+  logic [1:0]               token_seen_q;
+  logic [1:0][   AGE_W-1:0] token_age_q;
 
   assign load_take  = seq_rdma_load_valid && rdma_seq_load_ready;
   assign group_half = seq_lane_token.first ? descriptor_half_q : token_half_q;
@@ -87,13 +90,13 @@ module pst_bf_seq_half_checker
         token_age_q[half]  <= '0;
       end else begin
         if (lane_use[half]) begin
-          reader_q[half] <= 4'(LANE_TAIL);
+          reader_q[half] <= READER_W'(LANE_TAIL);
         end else if (reader_q[half] != '0) begin
           reader_q[half] <= reader_q[half] - 1'b1;
         end
         if (seq_lane_token.valid && group_half == 1'(half)) begin
           token_seen_q[half] <= 1'b1;
-          token_age_q[half]  <= 5'd1;
+          token_age_q[half]  <= AGE_W'(1);
         end else if (token_age_q[half] != '1) begin
           token_age_q[half] <= token_age_q[half] + 1'b1;
         end
