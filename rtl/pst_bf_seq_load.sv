@@ -162,9 +162,9 @@ module pst_bf_seq_load
   end
 
   // Channel buffer halves
-  // A half is released HALF_RELEASE cycles after the last token of its last group, which covers the
-  // distribution stage, a lane word request waiting for its slot and the read latency, so the fill
-  // never meets a read.
+  // A half is released HALF_RELEASE cycles after the last token of its last group. A lane drops
+  // its last prefetch of the group when that token leaves its stage 9, so with the distribution
+  // stage and the read latency the last read is back well before the fill can start.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_half_q <= 1'b0;
