@@ -14,6 +14,7 @@ bind pst_bf_lane pst_bf_lane_checker #(
     .lane_chbuf_req_word(lane_chbuf_req_word),
     .chbuf_lane_rsp_valid(chbuf_lane_rsp_valid),
     .output_active(lane_sum_product != '0 || lane_sum_overflow != '0),
+    .output_stage_valid(u_token.stage_q[pst_bf_pkg::LANE_LATENCY-1].valid),
     .window_words(window_words),
     .seed_take(u_prep.seed_take),
     .seed_held(u_prep.seed_held_q),

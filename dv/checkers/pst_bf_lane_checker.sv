@@ -15,6 +15,7 @@ module pst_bf_lane_checker #(
     input logic [pst_bf_pkg::WORD_INDEX_W-1:0] lane_chbuf_req_word,
     input logic                                chbuf_lane_rsp_valid,
     input logic                                output_active,
+    input logic                                output_stage_valid,
     input logic [                 WORDS_W-1:0] window_words,
     input logic                                seed_take,
     input logic                                seed_held,
@@ -48,6 +49,7 @@ module pst_bf_lane_checker #(
   logic [1:0] pair_slot_next;
   logic [2:0] pair_present;
   logic [pst_bf_pkg::LANE_LATENCY-1:0] token_history_q;
+  logic [pst_bf_pkg::LANE_LATENCY-2:0] kept_history_q;
 
   assign held_word = word_bank ? held_word_1 : held_word_0;
   assign pair_slot = pair_bank ? pair_slot_1 : pair_slot_0;
@@ -132,6 +134,26 @@ module pst_bf_lane_checker #(
   else
     $error(
         "pst_bf_lane: product or overflow with no token %0d cycles before", pst_bf_pkg::LANE_LATENCY
+    );
+
+  // A job start drops the tokens in flight, so this history is cleared with it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_history_q <= '0;
+    end else if (csr_unit_start) begin
+      kept_history_q <= '0;
+    end else begin
+      kept_history_q <= {kept_history_q[pst_bf_pkg::LANE_LATENCY-3:0], token_valid};
+    end
+  end
+
+  a_token_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      output_stage_valid == kept_history_q[pst_bf_pkg::LANE_LATENCY-2])
+  else
+    $error(
+        "pst_bf_lane: output stage does not hold the token of %0d cycles before",
+        pst_bf_pkg::LANE_LATENCY - 1
     );
 
   // Weight jobs of a segment follow that segment's first depth and nothing else
