@@ -4,7 +4,8 @@ bind pst_bf_sum pst_bf_sum_checker #(
     .READ_STAGE  (STAGE_READ),
     .WRITE_STAGE (STAGE_SUM),
     .BAND_SAMPLES(BAND_SAMPLES),
-    .MAX_LINES   (MAX_LINES)
+    .MAX_LINES   (MAX_LINES),
+    .ELEMENTS    (ELEMENTS)
 ) u_pst_bf_sum_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
@@ -13,7 +14,13 @@ bind pst_bf_sum pst_bf_sum_checker #(
     .sum_wdma_out           (sum_wdma_out),
     .sum_seq_idle           (sum_seq_idle),
     .sum_csr_overflow_count (sum_csr_overflow_count),
-    .sum_csr_saturated_count(sum_csr_saturated_count)
+    .sum_csr_saturated_count(sum_csr_saturated_count),
+    .lane_sum_product       (lane_sum_product),
+    .acc_value              (acc_value),
+    .sum_value              (sum_q),
+    .acc_write_valid        (u_acc.sum_acc_write_valid),
+    .acc_write_group        (u_acc.sum_acc_write_group),
+    .acc_write_depth        (u_acc.sum_acc_write_depth)
 );
 
 // Accumulator contents against a shadow copy

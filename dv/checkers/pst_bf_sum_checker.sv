@@ -6,7 +6,8 @@ module pst_bf_sum_checker #(
     parameter int unsigned READ_STAGE = 12,
     parameter int unsigned WRITE_STAGE = 15,
     parameter int unsigned BAND_SAMPLES = pst_bf_pkg::BAND_SAMPLES,
-    parameter int unsigned MAX_LINES = pst_bf_pkg::MAX_LINES
+    parameter int unsigned MAX_LINES = pst_bf_pkg::MAX_LINES,
+    parameter int unsigned ELEMENTS = pst_bf_pkg::ELEMENTS
 ) (
     input logic                                                clk,
     input logic                                                rst_n,
@@ -15,7 +16,14 @@ module pst_bf_sum_checker #(
     input pst_bf_pkg::bf_out_t                                 sum_wdma_out,
     input logic                                                sum_seq_idle,
     input logic                      [pst_bf_pkg::COUNT_W-1:0] sum_csr_overflow_count,
-    input logic                      [pst_bf_pkg::COUNT_W-1:0] sum_csr_saturated_count
+    input logic                      [pst_bf_pkg::COUNT_W-1:0] sum_csr_saturated_count,
+    input logic [ELEMENTS-1:0][pst_bf_pkg::GROUP_LINES-1:0][pst_bf_pkg::PRODUCT_W-1:0]
+        lane_sum_product,
+    input logic [pst_bf_pkg::GROUP_LINES-1:0][pst_bf_pkg::COMPOUND_W-1:0] acc_value,
+    input logic [pst_bf_pkg::GROUP_LINES-1:0][pst_bf_pkg::COMPOUND_W-1:0] sum_value,
+    input logic [pst_bf_pkg::GROUP_LINES-1:0] acc_write_valid,
+    input logic [pst_bf_pkg::GROUP_W-1:0] acc_write_group,
+    input logic [pst_bf_pkg::DEPTH_W-1:0] acc_write_depth
 );
 
   import pst_bf_pkg::*;
@@ -111,6 +119,68 @@ module pst_bf_sum_checker #(
     a_masked_sample_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
       sum_wdma_out.valid && !sum_wdma_out.line_mask[line] |-> sum_wdma_out.sample[line] == '0);
+  end
+
+  // Products to the accumulator write
+  // A token meets its products ARRAY_LATENCY cycles after it, the write of their sum is requested
+  // PRODUCT_WRITE_DELAY cycles later and its data follow one cycle after the request. A job start
+  // drops the tokens in flight, so the valid history here is cleared with it.
+  localparam int unsigned PRODUCT_WRITE_DELAY = 4;
+  localparam int unsigned WRITE_REQUEST_STAGE = ARRAY_LATENCY + PRODUCT_WRITE_DELAY;
+
+  logic [WRITE_REQUEST_STAGE:0] kept_valid_q;
+  logic [GROUP_LINES-1:0][PIXEL_SUM_W-1:0] product_sum;
+  logic [GROUP_LINES-1:0][PIXEL_SUM_W-1:0] product_sum_q[PRODUCT_WRITE_DELAY+1];
+  logic [GROUP_LINES-1:0][COMPOUND_W-1:0] acc_value_q;
+  bf_sum_token_t write_token;
+  bf_sum_token_t sum_token;
+  logic write_due;
+  logic sum_due;
+
+  always_comb begin
+    for (int line = 0; line < GROUP_LINES; line++) begin
+      product_sum[line] = '0;
+      for (int element = 0; element < ELEMENTS; element++) begin
+        product_sum[line] += PIXEL_SUM_W'($signed(lane_sum_product[element][line]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_valid_q <= '0;
+    end else if (csr_unit_start) begin
+      kept_valid_q <= '0;
+    end else begin
+      kept_valid_q <= {kept_valid_q[WRITE_REQUEST_STAGE-1:0], seq_sum_token.valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    product_sum_q[0] <= product_sum;
+    for (int stage = 1; stage <= PRODUCT_WRITE_DELAY; stage++) begin
+      product_sum_q[stage] <= product_sum_q[stage-1];
+    end
+    acc_value_q <= acc_value;
+  end
+
+  assign write_token = history_q[WRITE_REQUEST_STAGE-1];
+  assign sum_token   = history_q[WRITE_REQUEST_STAGE];
+  assign write_due   = kept_valid_q[WRITE_REQUEST_STAGE-1] && write_token.acc_write;
+  assign sum_due     = kept_valid_q[WRITE_REQUEST_STAGE]
+                    && (sum_token.acc_write || sum_token.acc_output);
+
+  a_write_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acc_write_valid == (write_due ? write_token.line_mask : '0)
+      && (!write_due || (acc_write_group == write_token.group
+                         && acc_write_depth == write_token.depth)));
+
+  for (genvar line = 0; line < GROUP_LINES; line++) begin : g_sum_line
+    a_write_products :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sum_due |-> sum_value[line] == acc_value_q[line]
+        + COMPOUND_W'($signed(product_sum_q[PRODUCT_WRITE_DELAY][line])));
   end
 
   // Idle and counts
