@@ -20,6 +20,11 @@ module pst_bf_seed_checker #(
   import pst_bf_pkg::*;
 
   localparam int unsigned MAX_STEP = 33;
+  // The k-th element's seeds of a group leave FIRST_SEED + k cycles after the command is taken:
+  // four group stages, the stream start, then the offset, square, radicand and 20 root stages and
+  // the seed register
+  localparam int unsigned FIRST_SEED = 31;
+  localparam int unsigned SEED_CYCLES = ELEMENTS + FIRST_SEED - 1;
 
   logic                       group_take;
   logic                       group_open_q;
@@ -27,6 +32,8 @@ module pst_bf_seed_checker #(
   logic        [ELEMENTS-1:0] element_seen_q;
   int unsigned                seed_count_q;
   logic                       group_complete;
+  int unsigned                group_age_q;
+  logic                       seed_due;
 
   assign group_take = seq_seed_group_valid && seed_seq_group_ready;
   assign group_complete = seed_count_q == ELEMENTS && setup_seen_q;
@@ -58,6 +65,30 @@ module pst_bf_seed_checker #(
       end
     end
   end
+
+  // Cycles since the take, held once the seed window has passed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_age_q <= 0;
+    end else if (csr_unit_start) begin
+      group_age_q <= 0;
+    end else if (group_take) begin
+      group_age_q <= 1;
+    end else if (group_open_q && group_age_q <= SEED_CYCLES) begin
+      group_age_q <= group_age_q + 1;
+    end
+  end
+
+  assign seed_due = group_open_q && group_age_q >= FIRST_SEED && group_age_q <= SEED_CYCLES;
+
+  // Delivery bound
+  a_seed_window :
+  assert property (@(posedge clk) disable iff (!rst_n) seed_lane_seed_valid == seed_due)
+  else $error("pst_bf_seed: seed outside cycles %0d to %0d of its group", FIRST_SEED, SEED_CYCLES);
+  a_seeds_delivered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_open_q && group_age_q == SEED_CYCLES + 1 |-> group_complete && seed_seq_group_ready)
+  else $error("pst_bf_seed: group not delivered %0d cycles after its command", SEED_CYCLES);
 
   // Handshake
   a_ready_known :
