@@ -22,6 +22,8 @@ module formal_bf_wdma
     parameter int unsigned ABORT = 0,
     parameter int unsigned GAP = 0,
     parameter int unsigned STALL = 1,
+    parameter int unsigned BOUNDS = 1,
+    parameter int unsigned HELPERS = 0,
     parameter int unsigned DRAIN_BOUND = 34,
     parameter int unsigned JOB_BOUND = 52
 ) (
@@ -345,7 +347,7 @@ module formal_bf_wdma
 
   // Properties
   always_comb begin
-    if (rst_n && busy_q) begin
+    if (BOUNDS != 0 && rst_n && busy_q) begin
       assert (drain_q <= 8'(DRAIN_BOUND));
       assert (cycle_q <= 8'(JOB_BOUND));
     end
@@ -357,6 +359,322 @@ module formal_bf_wdma
       end
       if (finished && !stopped_q) begin
         assert (frame_done_q);
+      end
+    end
+  end
+
+  // Helper invariants for the induction
+  //
+  // They hold for 16-sample bands, where every line of a group is one segment and one burst of
+  // two beats. Groups are numbered in the order the harness feeds them (band * groups + group).
+  // Counters count the groups the harness began, fed (depth 0 sent), the unit opened and the
+  // unit's address walker finished, and the credits returned. The unit's buffers hold the groups
+  // from the walked count on, alternating from the walker's buffer.
+  if (HELPERS != 0) begin : g_helpers
+    localparam logic [AXI_ADDR_W-6:0] BASE_BLOCK = OUT_BASE[AXI_ADDR_W-1:5];
+    localparam int unsigned PITCH_BLOCKS = 8;
+    localparam int unsigned BAND_BLOCKS = SEGMENT_BYTES / 32;
+    // Address slice entries at this size: a 35-bit block, beats - 1, then the burst's buffer, a
+    // 2-bit word, words and the last flag. The first helper below ties the layout to the unit.
+    localparam int unsigned INFO_W = 8;
+    localparam int unsigned REQUEST_W = AXI_ADDR_W - 5 + 4 + INFO_W;
+
+    typedef struct packed {
+      logic [1:0]         band;
+      logic [LINES_W-1:0] line;
+    } segment_t;
+
+    logic [3:0] begun_q;
+    logic [3:0] fed_q;
+    logic [3:0] opened_q;
+    logic [3:0] walked_q;
+    logic [3:0] returned_q;
+    logic [3:0] total_groups;
+
+    assign total_groups = 4'(bands) * 4'(groups);
+
+    always_ff @(posedge clk) begin
+      if (init_q || csr_unit_start) begin
+        begun_q    <= '0;
+        fed_q      <= '0;
+        opened_q   <= '0;
+        walked_q   <= '0;
+        returned_q <= '0;
+      end else begin
+        begun_q    <= begun_q + 4'(group_begin);
+        fed_q      <= fed_q + 4'(depth_send && depth_q == '0);
+        opened_q   <= opened_q + 4'(u_wdma.group_start_s1);
+        walked_q   <= walked_q + 4'(u_wdma.aw_buffer_end || u_wdma.aw_skip_buffer);
+        returned_q <= returned_q + 4'(wdma_seq_credit);
+      end
+    end
+
+    // Segments of a group, and the segment k places after another
+    function automatic logic [1:0] band_of(input logic [3:0] group_number);
+      return (groups == 2'd2) ? 2'(group_number >> 1) : 2'(group_number);
+    endfunction
+
+    function automatic logic [LINES_W-1:0] first_line_of(input logic [3:0] group_number);
+      return (groups == 2'd2 && group_number[0]) ? LINES_W'(GROUP_LINES) : '0;
+    endfunction
+
+    function automatic segment_t after(input segment_t segment, input int unsigned steps);
+      segment_t next = segment;
+      for (int step = 0; step < 2; step++) begin
+        if (step < steps) begin
+          if (next.line == job_q.lines - 1'b1) begin
+            next.band = next.band + 1'b1;
+            next.line = '0;
+          end else begin
+            next.line = next.line + 1'b1;
+          end
+        end
+      end
+      return next;
+    endfunction
+
+    function automatic logic [AXI_ADDR_W-6:0] block_of(input segment_t segment);
+      return BASE_BLOCK + (AXI_ADDR_W - 5)'(segment.band) * (AXI_ADDR_W - 5)'(BAND_BLOCKS)
+          + (AXI_ADDR_W - 5)'(segment.line) * (AXI_ADDR_W - 5)'(PITCH_BLOCKS);
+    endfunction
+
+    function automatic logic [GROUP_LINES-1:0] mask_of(input logic [3:0] group_number);
+      logic [GROUP_LINES-1:0] mask;
+      for (int line = 0; line < GROUP_LINES; line++) begin
+        mask[line] = 32'(first_line_of(group_number)) + line < 32'(job_q.lines);
+      end
+      return mask;
+    endfunction
+
+    // Expected segment, and the one the walker must push next
+    segment_t               expected;
+    segment_t               walker_expected;
+    logic [1:0]             slice_count;
+    logic                   head_valid;
+    logic                   spare_valid;
+    logic [REQUEST_W-1:0]   head_request;
+    logic [REQUEST_W-1:0]   spare_request;
+
+    assign expected      = '{band: next_band_q, line: next_line_q};
+    assign head_valid    = u_wdma.u_aw_slice.out_valid_q;
+    assign spare_valid   = u_wdma.u_aw_slice.spare_valid_q;
+    assign head_request  = u_wdma.u_aw_slice.out_data_q;
+    assign spare_request = u_wdma.u_aw_slice.spare_data_q;
+    assign slice_count   = 2'(head_valid) + 2'(spare_valid);
+    assign walker_expected = after(expected, 32'(slice_count));
+
+    // Groups held by the unit, and each buffer's group
+    logic       walker_buffer;
+    logic [3:0] held_groups;
+    logic [3:0] buffer_group [2];
+    logic       copy_pending;
+
+    assign walker_buffer = u_wdma.aw_buffer_q;
+    assign copy_pending  = u_wdma.copy_active_q && u_wdma.copy_group_last_q;
+    assign held_groups   = 4'(u_wdma.aw_active_q) + 4'(u_wdma.ready_q[0]) + 4'(u_wdma.ready_q[1])
+                        + 4'(copy_pending) + 4'(u_wdma.group_open_q);
+    for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer_group
+      assign buffer_group[buffer] = walked_q + 4'(buffer[0] ^ walker_buffer);
+    end
+
+    // Credits still on their way back: last bursts of a buffer in the address slice, the burst
+    // queue and the data walker, a last word waiting and the credit flop
+    logic [3:0] credits_pending;
+
+    always_comb begin
+      credits_pending = 4'(u_wdma.credit_q) + 4'(u_wdma.word_valid_q && u_wdma.word_credit_q)
+                      + 4'(u_wdma.w_active_q && u_wdma.w_buffer_last_q);
+      if (head_valid && head_request[0]) credits_pending += 4'd1;
+      if (spare_valid && spare_request[0]) credits_pending += 4'd1;
+      for (int entry = 0; entry < 8; entry++) begin
+        if (32'(entry) < 32'(u_wdma.u_burst_info.count_q)
+            && u_wdma.u_burst_info.mem_q[3'(u_wdma.u_burst_info.read_ptr_q + 3'(entry))][0]) begin
+          credits_pending += 4'd1;
+        end
+      end
+    end
+
+    logic [3:0] fill_parity;
+    logic [3:0] copy_parity;
+
+    logic [3:0] copy_group;
+
+    assign fill_parity = opened_q - walked_q - 4'(u_wdma.group_open_q);
+    assign copy_group  = opened_q - 4'd1 - 4'(u_wdma.group_open_q);
+    assign copy_parity = copy_group - walked_q;
+
+    // Depth sent in the cycle before
+    bf_out_t sent_q;
+
+    always_ff @(posedge clk) begin
+      sent_q       <= sum_wdma_out;
+      sent_q.valid <= !init_q && !csr_unit_start && sum_wdma_out.valid;
+    end
+
+    always_comb begin
+      if (rst_n && ABORT == 0) begin
+        // before the start the unit is as reset left it
+        if (!started_q) begin
+          assert (!head_valid && !spare_valid && !u_wdma.aw_active_q && u_wdma.ready_q == '0
+                  && !u_wdma.group_open_q && !u_wdma.copy_active_q && !u_wdma.in_valid_s1
+                  && u_wdma.u_burst_info.count_q == '0 && !u_wdma.w_active_q
+                  && !u_wdma.word_valid_q && !u_wdma.credit_q);
+        end
+        if (started_q) begin
+          // the harness's own state, and no stop without an abort or an error response
+          assert (!stopped_q && !u_wdma.stop_now && !u_wdma.u_stop.stop_q && !u_wdma.u_stop.error_pulse_q);
+          if (u_wdma.b_valid_s1) assert (u_wdma.b_resp_s1 == RESP_OKAY);
+          assert (line_address_q == OUT_BASE + AXI_ADDR_W'(next_line_q) * AXI_ADDR_W'(256));
+          assert (band_offset_q == AXI_ADDR_W'(next_band_q) * AXI_ADDR_W'(SEGMENT_BYTES));
+          assert (next_line_q < job_q.lines && next_band_q <= bands);
+          assert (frame_done_q == (next_band_q == bands));
+          assert (job_q.out_base == OUT_BASE && job_q.out_pitch == 32'd256);
+          assert (job_q.lines >= LINES_W'(1) && 32'(job_q.lines) <= MAX_LINES);
+          assert (bands >= 2'd1 && 32'(bands) <= BANDS);
+          assert (job_q.samples == 12'(bands) * 12'(BAND_SAMPLES));
+          if (feeding_q) begin
+            assert (busy_q && band_q < bands && group_q < groups);
+            assert (4'(band_q) * 4'(groups) + 4'(group_q) == fed_q - 4'(depth_q != '0));
+          end else begin
+            assert (!group_running_q && depth_q == '0);
+            if (busy_q) assert (fed_q == total_groups);
+          end
+          if (!busy_q) begin
+            assert (!feeding_q && fed_q == total_groups && walked_q == total_groups
+                    && !head_valid && !spare_valid);
+          end
+          assert (32'(depth_q) < BAND_SAMPLES);
+          if (depth_q != '0) assert (group_running_q);
+          // credits and the groups in flight
+          assert (credits_q == 2'd2 - 2'(begun_q - returned_q));
+          assert (begun_q - fed_q == 4'(group_running_q && depth_q == '0));
+          assert (fed_q - opened_q == 4'(u_wdma.group_start_s1));
+          assert (opened_q - walked_q == held_groups);
+          // the walker steps over the masked lines after the buffer's last burst
+          assert (walked_q - returned_q
+                  + 4'(u_wdma.aw_active_q && !u_wdma.aw_mask[u_wdma.aw_line_q]) == credits_pending);
+          assert (returned_q <= walked_q && walked_q <= opened_q && opened_q <= fed_q
+                  && fed_q <= begun_q && begun_q <= total_groups && begun_q - returned_q <= 4'd2);
+          // the burst queue and the data walker hold bursts of one word each
+          assert (u_wdma.u_burst_info.count_q <= 4'd8
+                  && u_wdma.u_burst_info.write_ptr_q
+                     == u_wdma.u_burst_info.read_ptr_q + 3'(u_wdma.u_burst_info.count_q)
+                  && u_wdma.u_burst_info.push_ready_q == (u_wdma.u_burst_info.count_q != 4'd8)
+                  && u_wdma.u_burst_info.pop_valid_q == (u_wdma.u_burst_info.count_q != '0));
+          for (int entry = 0; entry < 8; entry++) begin
+            if (32'(entry) < 32'(u_wdma.u_burst_info.count_q)) begin
+              assert (u_wdma.u_burst_info.mem_q[3'(u_wdma.u_burst_info.read_ptr_q + 3'(entry))][4:1]
+                      == 4'd1);
+            end
+          end
+          if (u_wdma.w_active_q) assert (u_wdma.w_words_left_q == 4'd1);
+          // bursts in flight: in the address slice, the burst queue, the data walker, as a word,
+          // as a last beat in the data slice, sent and answered
+          assert (32'(u_wdma.outstanding_q) == 32'(slice_count)
+                  + 32'(u_wdma.u_burst_info.count_q) + 32'(u_wdma.w_active_q)
+                  + 32'(u_wdma.word_valid_q && u_wdma.word_last_q)
+                  + 32'(u_wdma.u_w_slice.out_valid_q && u_wdma.u_w_slice.out_data_q[0])
+                  + 32'(u_wdma.u_w_slice.spare_valid_q && u_wdma.u_w_slice.spare_data_q[0])
+                  + 32'(bursts_sent_q) + 32'(u_wdma.b_valid_s1));
+          assert (u_wdma.outstanding_q <= 4'd8
+                  && u_wdma.outstanding_room_q == (u_wdma.outstanding_q < 4'd8));
+          if (u_wdma.u_w_slice.spare_valid_q) assert (u_wdma.u_w_slice.out_valid_q);
+          if (u_wdma.word_valid_q) assert (u_wdma.word_last_q);
+          if (head_valid) assert (head_request[4:1] == 4'd1);
+          if (spare_valid) assert (spare_request[4:1] == 4'd1);
+          // the address slice holds the next segments in order
+          assert (u_wdma.aw_out.block == head_request[REQUEST_W-1-:AXI_ADDR_W-5]
+                  && u_wdma.aw_out.beats_minus_one == head_request[INFO_W+:4]
+                  && u_wdma.aw_out.info.buffer_last == head_request[0]);
+          if (head_valid) begin
+            assert (!frame_done_q);
+            assert (head_request[REQUEST_W-1-:AXI_ADDR_W-5] == block_of(expected));
+            assert (head_request[INFO_W+:4] == 4'd1);
+          end
+          if (spare_valid) begin
+            assert (head_valid && after(expected, 1).band < bands);
+            assert (spare_request[REQUEST_W-1-:AXI_ADDR_W-5] == block_of(after(expected, 1)));
+            assert (spare_request[INFO_W+:4] == 4'd1);
+          end
+          // the walker's buffer and the other hold consecutive groups
+          if (u_wdma.aw_active_q) begin
+            assert (!u_wdma.ready_q[walker_buffer]);
+            assert (u_wdma.aw_block_q == u_wdma.aw_line_block_q && u_wdma.aw_beats_left_q == 2'd2
+                    && u_wdma.aw_segment_q == '0);
+            assert (u_wdma.aw_line_block_q == u_wdma.buffer_base_q[walker_buffer]
+                    + (AXI_ADDR_W - 5)'(u_wdma.aw_line_q) * (AXI_ADDR_W - 5)'(PITCH_BLOCKS));
+            if (mask_of(walked_q)[u_wdma.aw_line_q]) begin
+              assert (walker_expected.band == band_of(walked_q)
+                      && walker_expected.line == first_line_of(walked_q)
+                                                 + LINES_W'(u_wdma.aw_line_q));
+            end else begin
+              assert (walker_expected.band == band_of(walked_q) + 1'b1
+                      && walker_expected.line == '0);
+            end
+          end else if (walked_q != total_groups) begin
+            assert (walker_expected.band == band_of(walked_q)
+                    && walker_expected.line == first_line_of(walked_q));
+          end else begin
+            assert (walker_expected.band == bands);
+          end
+          if (u_wdma.ready_q[!walker_buffer]) begin
+            assert (u_wdma.aw_active_q || u_wdma.ready_q[walker_buffer]);
+          end
+          for (int buffer = 0; buffer < 2; buffer++) begin
+            if (u_wdma.ready_q[buffer] || (u_wdma.aw_active_q && walker_buffer == buffer[0])) begin
+              assert (buffer_group[buffer] < total_groups);
+              assert (u_wdma.buffer_base_q[buffer] == block_of('{band: band_of(buffer_group[buffer]),
+                                                                 line: first_line_of(buffer_group[buffer])}));
+              assert (u_wdma.buffer_mask_q[buffer] == mask_of(buffer_group[buffer]));
+              assert (u_wdma.buffer_segments_q[buffer] == 1'b1);
+            end
+          end
+          // the group being received, its base address by shift and add, and its last copy
+          if (u_wdma.multiply_active_q) begin
+            assert (u_wdma.group_open_q && u_wdma.multiply_buffer_q == u_wdma.fill_buffer_q);
+            assert (u_wdma.multiply_sum_q
+                    + u_wdma.multiply_addend_q * (AXI_ADDR_W - 5)'(u_wdma.multiply_line_q)
+                    == block_of('{band: band_of(opened_q - 4'd1),
+                                  line: first_line_of(opened_q - 4'd1)}));
+            assert (u_wdma.multiply_addend_q
+                    == (AXI_ADDR_W - 5)'(PITCH_BLOCKS) << (first_line_of(opened_q - 4'd1) == '0 ? 0
+                       : (u_wdma.multiply_line_q == 8'd4 ? 0 : u_wdma.multiply_line_q == 8'd2 ? 1
+                          : u_wdma.multiply_line_q == 8'd1 ? 2 : 3)));
+          end
+          if (u_wdma.group_open_q) begin
+            assert (opened_q != '0 && opened_q - 4'd1 < total_groups);
+            assert (u_wdma.buffer_mask_q[u_wdma.fill_buffer_q] == mask_of(opened_q - 4'd1));
+            if (!u_wdma.multiply_active_q) begin
+              assert (u_wdma.buffer_base_q[u_wdma.fill_buffer_q]
+                      == block_of('{band: band_of(opened_q - 4'd1),
+                                    line: first_line_of(opened_q - 4'd1)}));
+            end
+          end
+          if (u_wdma.copy_active_q) begin
+            assert (u_wdma.copy_group_last_q && copy_group < total_groups);
+            assert (u_wdma.buffer_base_q[u_wdma.copy_buffer_q]
+                    == block_of('{band: band_of(copy_group), line: first_line_of(copy_group)}));
+            assert (u_wdma.buffer_mask_q[u_wdma.copy_buffer_q] == mask_of(copy_group));
+            assert (u_wdma.buffer_segments_q[u_wdma.copy_buffer_q] == 1'b1);
+          end
+          // the unit's input register and open group follow the depths sent
+          assert (u_wdma.in_valid_s1 == sent_q.valid);
+          if (sent_q.valid) begin
+            assert (u_wdma.in_s1.depth == sent_q.depth && u_wdma.in_s1.band == sent_q.band
+                    && u_wdma.in_s1.first_line == sent_q.first_line
+                    && u_wdma.in_s1.line_mask == sent_q.line_mask
+                    && u_wdma.in_s1.group_last == sent_q.group_last);
+            assert (32'(sent_q.depth) == (depth_q == '0 ? BAND_SAMPLES - 1 : 32'(depth_q) - 1));
+            assert (4'(sent_q.band) * 4'(groups) + 4'(sent_q.first_line / GROUP_LINES)
+                    == fed_q - 4'd1);
+          end
+          assert (u_wdma.group_open_q == (depth_q >= 5'd2 || (depth_q == '0 && sent_q.valid)));
+          // the buffer being filled follows the held groups
+          assert (u_wdma.fill_buffer_q == (walker_buffer ^ fill_parity[0]));
+          if (copy_pending) begin
+            assert (u_wdma.copy_buffer_q == (walker_buffer ^ copy_parity[0]));
+          end
+        end
       end
     end
   end
