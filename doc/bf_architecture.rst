@@ -323,8 +323,8 @@ The job runs as a chain of stages, and each stage waits only for the one before 
        it. g covers the waits before groups, below.
    * - Last depth to the last output
      - 20
-     - ``ARRAY_LATENCY`` = ``DIST_LATENCY`` + ``LANE_LATENCY`` = 13, then the tree and sum stages to
-       ``sum_wdma_out``
+     - ``ARRAY_LATENCY`` = ``DIST_LATENCY`` + ``LANE_LATENCY`` = 13, then 4 cycles to the
+       accumulator write and 3 more to ``sum_wdma_out``
    * - Last output to the last response
      - D_w
      - The write manager's drain, proved below at the proof size
@@ -335,11 +335,11 @@ The job runs as a chain of stages, and each stage waits only for the one before 
 
 The job therefore ends within
 16 + T_load + (sum over bands and angles of max(G x B_b + g, T_load + 17)) + 20 + D_w + 22 cycles
-of its start. The waits g are zero at full size, because a group's seeds are out about 150 cycles
-after the previous group started, well inside a 256-sample band, and the transpose credits return
-within one group. For short bands g is at most ``ANGLE_MIN_CYCLES`` at the first group of each
-angle, the seed time less B_b at every other group, and D_w less B_b at each group of the last
-angle that waits for a credit.
+of its start. The waits g are zero at full size, because the seed unit takes the next group's
+command as soon as a group starts and delivers its last seeds E + 30 = 158 cycles later, well
+inside a 256-sample band, and the transpose credits return within one group. For short bands g is
+at most ``ANGLE_MIN_CYCLES`` at the first group of each angle, the seed time less B_b at every
+other group, and D_w less B_b at each group of the last angle that waits for a credit.
 
 For the throughput geometry (E = 128, W = 368, so 4 bursts per element, 8 bands, 5 angles and 48
 groups) with a = 0 and r = 200, T_load is 2,944 + 32 x 203 = 9,440 cycles, every band and angle
@@ -350,7 +350,30 @@ The stage bounds are checked as far as the proofs reach. With 4 elements and 32-
 the read manager is proved never to hold more than 16 bursts and to pair the beats of every burst.
 For a job of one group of up to 4 lines and one 16-sample band, with AXI waits of at most one
 cycle, the write manager is proved to be idle with every response back within D_w cycles of its
-last output.
+last output. For every job of 1 to 8 lines (two groups) and one or two 16-sample bands without an
+abort, it is proved by induction to write every segment exactly once and in frame order. With an
+abort the order is proved for one group of one band only.
+
+The fixed latencies of the seed unit, the lanes and the sum unit are proved by induction at small
+sizes, each with the inputs free apart from the unit's own input rules:
+
+* A lane's token stands in stage k of its pipeline exactly k cycles after it, the walk loads or
+  steps in the cycle after it, a group's last token releases its bank from stage 9, and no product
+  or overflow bit leaves except exactly ``LANE_LATENCY`` = 12 cycles after a token. This holds for
+  any seeds, descriptors, window words and job fields, at a window of 4 words. The values of the
+  products are checked bit-exactly by the lane unit test, not by the proof.
+* In the sum unit a token meets the products that arrive ``ARRAY_LATENCY`` cycles after it. Its
+  accumulator write is requested 4 cycles after those products, and the sum written in the next
+  cycle is the value the accumulator returned plus the sum of exactly those products, for any
+  value the accumulator returns. Its output leaves 20 cycles after the token. The proof runs at 4
+  elements and 8 lines.
+* The seed unit sends the seeds of a group one element a cycle from 31 to E + 30 cycles after it
+  takes the group's command, every element exactly once, gives its setup pulse within the same
+  time and takes the next command in the cycle after. The proof runs at 16 elements (two RAMs of 8
+  lanes) and 256-sample bands, and a job start may come at any time. The 30 cycles are the unit's
+  fixed stages (four group stages, the stream start, offset, square, radicand, 20 root stages and
+  the seed register), which do not depend on E, so at full size the last seeds leave 158 cycles
+  after the command.
 
 Two terms of the band and angle stage were proved for the sequencer by induction, for one job of 1
 to 8 lines, 16 or 32 samples in 16-sample bands and 1 or 2 angles, with any load, seed, lane and
@@ -375,7 +398,7 @@ two terms are not proved on the present RTL (see the known issues).
      - Make target
    * - Write drain D_w
      - 34 cycles
-     - a = 1, w = 2, one group of 1 to 4 lines
+     - a = 1, w = 2, one group of 1 to 4 lines, bounded to depth 54 (the whole job)
      - ``build/formal/bf_wdma/bf_wdma.result``
    * - Tokens of one group
      - B_b cycles, back to back
@@ -385,10 +408,26 @@ two terms are not proved on the present RTL (see the known issues).
      - 16 + ``DIST_LATENCY`` = 17 cycles
      - as above, with the next load waiting
      - ``build/formal/bf_half/bf_half.result``
+   * - Write order, each segment once
+     - every segment of the frame in order
+     - two groups (1 to 8 lines), one or two 16-sample bands, no abort, induction of depth 4
+     - ``build/formal/bf_wdma/bf_wdma.result``
+   * - Lane, token to products
+     - ``LANE_LATENCY`` = 12 cycles
+     - window of 4 words, every input free, induction of depth 14
+     - ``build/formal/bf_lane/bf_lane.result``
+   * - Sum unit, products to the accumulator write
+     - 4 cycles to the request, 5 to the data, output 20 cycles after the token
+     - 4 elements, 8 lines, any accumulator value, induction of depth 22
+     - ``build/formal/bf_sum/bf_sum.result``
+   * - Seed unit, group command to its last seeds
+     - E + 30 cycles (158 at full size)
+     - 16 elements, 256-sample bands, induction of depth 50
+     - ``build/formal/bf_seed/bf_seed.result``
 
-The other stages, the waits g and the write drain of jobs with more groups rest on the fixed
-latencies of the sequencer, the seed unit, the lanes and the sum unit and on the argument above.
-They have no proof of their own yet.
+The sequencer's own fixed latencies, the waits g as a whole and the write drain of jobs with more than one group still rest on the argument
+above and have no proof of their own. Every proved latency is also a concurrent assertion in the
+unit's bound checker, so it is checked in every simulation at the simulated size.
 
 Clock and budgets
 -----------------
