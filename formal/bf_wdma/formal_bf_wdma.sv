@@ -512,7 +512,7 @@ module formal_bf_wdma
     end
 
     always_comb begin
-      if (rst_n && ABORT == 0) begin
+      if (rst_n) begin
         // before the start the unit is as reset left it
         if (!started_q) begin
           assert (!head_valid && !spare_valid && !u_wdma.aw_active_q && u_wdma.ready_q == '0
@@ -521,9 +521,17 @@ module formal_bf_wdma
                   && !u_wdma.word_valid_q && !u_wdma.credit_q);
         end
         if (started_q) begin
-          // the harness's own state, and no stop without an abort or an error response
-          assert (!stopped_q && !u_wdma.stop_now && !u_wdma.u_stop.stop_q && !u_wdma.u_stop.error_pulse_q);
-          if (u_wdma.b_valid_s1) assert (u_wdma.b_resp_s1 == RESP_OKAY);
+          // the harness's own state, and the unit stops only with the harness's abort or an error
+          // response, which the harness sees a cycle later
+          if (ABORT == 0) begin
+            assert (!stopped_q && !u_wdma.u_stop.stop_q && !u_wdma.u_stop.error_pulse_q);
+            if (u_wdma.b_valid_s1) assert (u_wdma.b_resp_s1 == RESP_OKAY);
+          end
+          // the job's last response can still carry an error once the harness has finished it
+          if (busy_q) assert (u_wdma.u_stop.stop_q == (stopped_q || u_wdma.u_stop.error_pulse_q));
+          if (stopped_q) assert (u_wdma.u_stop.stop_q);
+          if (!u_wdma.u_stop.stop_q) assert (!u_wdma.u_stop.error_seen_q);
+          if (u_wdma.u_stop.error_pulse_q) assert (u_wdma.u_stop.error_seen_q);
           assert (line_address_q == OUT_BASE + AXI_ADDR_W'(next_line_q) * AXI_ADDR_W'(256));
           assert (band_offset_q == AXI_ADDR_W'(next_band_q) * AXI_ADDR_W'(SEGMENT_BYTES));
           assert (next_line_q < job_q.lines && next_band_q <= bands);
@@ -537,14 +545,29 @@ module formal_bf_wdma
             assert (4'(band_q) * 4'(groups) + 4'(group_q) == fed_q - 4'(depth_q != '0));
           end else begin
             assert (!group_running_q && depth_q == '0);
-            if (busy_q) assert (fed_q == total_groups);
+            if (busy_q && !stopped_q) assert (fed_q == total_groups);
           end
           if (!busy_q) begin
-            assert (!feeding_q && fed_q == total_groups && walked_q == total_groups
-                    && !head_valid && !spare_valid);
+            assert (!feeding_q && !head_valid && !spare_valid && u_wdma.ready_q == '0
+                    && !u_wdma.aw_active_q && !u_wdma.group_open_q && !u_wdma.copy_active_q
+                    && !u_wdma.multiply_active_q && !u_wdma.in_valid_s1);
+            if (!stopped_q) assert (fed_q == total_groups && walked_q == total_groups);
           end
           assert (32'(depth_q) < BAND_SAMPLES);
           if (depth_q != '0) assert (group_running_q);
+          assert (fed_q <= begun_q && begun_q <= total_groups);
+        end
+        // after a stop only the burst at the slice's output may still leave
+        if (started_q && u_wdma.u_stop.stop_q) begin
+          assert (u_wdma.ready_q == '0 && !u_wdma.aw_active_q && !u_wdma.group_open_q
+                  && !u_wdma.copy_active_q && !u_wdma.multiply_active_q && !spare_valid
+                  && !u_wdma.in_valid_s1 && !u_wdma.credit_q);
+          if (head_valid) begin
+            assert (!frame_done_q);
+            assert (head_request[REQUEST_W-1-:AXI_ADDR_W-5] == block_of(expected));
+          end
+        end
+        if (started_q && !u_wdma.u_stop.stop_q) begin
           // credits and the groups in flight
           assert (credits_q == 2'd2 - 2'(begun_q - returned_q));
           assert (begun_q - fed_q == 4'(group_running_q && depth_q == '0));
@@ -554,7 +577,9 @@ module formal_bf_wdma
           assert (walked_q - returned_q
                   + 4'(u_wdma.aw_active_q && !u_wdma.aw_mask[u_wdma.aw_line_q]) == credits_pending);
           assert (returned_q <= walked_q && walked_q <= opened_q && opened_q <= fed_q
-                  && fed_q <= begun_q && begun_q <= total_groups && begun_q - returned_q <= 4'd2);
+                  && begun_q - returned_q <= 4'd2);
+        end
+        if (started_q) begin
           // the burst queue and the data walker hold bursts of one word each
           assert (u_wdma.u_burst_info.count_q <= 4'd8
                   && u_wdma.u_burst_info.write_ptr_q
@@ -582,10 +607,12 @@ module formal_bf_wdma
           if (u_wdma.word_valid_q) assert (u_wdma.word_last_q);
           if (head_valid) assert (head_request[4:1] == 4'd1);
           if (spare_valid) assert (spare_request[4:1] == 4'd1);
-          // the address slice holds the next segments in order
           assert (u_wdma.aw_out.block == head_request[REQUEST_W-1-:AXI_ADDR_W-5]
                   && u_wdma.aw_out.beats_minus_one == head_request[INFO_W+:4]
                   && u_wdma.aw_out.info.buffer_last == head_request[0]);
+        end
+        if (started_q && !u_wdma.u_stop.stop_q) begin
+          // the address slice holds the next segments in order
           if (head_valid) begin
             assert (!frame_done_q);
             assert (head_request[REQUEST_W-1-:AXI_ADDR_W-5] == block_of(expected));
