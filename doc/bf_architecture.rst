@@ -350,9 +350,9 @@ The stage bounds are checked as far as the proofs reach. With 4 elements and 32-
 the read manager is proved never to hold more than 16 bursts and to pair the beats of every burst.
 For a job of one group of up to 4 lines and one 16-sample band, with AXI waits of at most one
 cycle, the write manager is proved to be idle with every response back within D_w cycles of its
-last output. For every job of 1 to 8 lines (two groups) and one or two 16-sample bands without an
-abort, it is proved by induction to write every segment exactly once and in frame order. With an
-abort the order is proved for one group of one band only.
+last output. For every job of 1 to 8 lines (two groups) and one or two 16-sample bands, it is
+proved by induction to write every segment exactly once and in frame order, and after an abort or
+an error response to write no segment out of that order.
 
 The fixed latencies of the seed unit, the lanes and the sum unit are proved by induction at small
 sizes, each with the inputs free apart from the unit's own input rules:
@@ -410,7 +410,8 @@ two terms are not proved on the present RTL (see the known issues).
      - ``build/formal/bf_half/bf_half.result``
    * - Write order, each segment once
      - every segment of the frame in order
-     - two groups (1 to 8 lines), one or two 16-sample bands, no abort, induction of depth 4
+     - two groups (1 to 8 lines), one or two 16-sample bands, with and without aborts, induction
+       of depth 4
      - ``build/formal/bf_wdma/bf_wdma.result``
    * - Lane, token to products
      - ``LANE_LATENCY`` = 12 cycles
