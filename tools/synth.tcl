@@ -1,5 +1,5 @@
 # Synthesis at the slow corner, with the reports of make synth
-lassign $argv out_dir file_list top sdc libs keep_modules threads dont_use reset
+lassign $argv out_dir file_list top sdc libs keep_modules threads dont_use reset params boxes aim
 
 proc list_files {file_list} {
   set files {}
@@ -27,13 +27,32 @@ foreach lib $libs {
 set_dont_use -quiet $dont_use
 
 # Design, with the units kept for their areas
-read_rtl -top $top -define PST_SYNTHESIS {*}[list_files $file_list]
+# Sizes of the top, as NAME=VALUE
+set rtl_options {}
+foreach param $params {
+  lappend rtl_options -parameter $param
+}
+# Modules built in a run of their own, each given as MODULE=SUMMARY. The module's timing model is
+# among the libraries, and its cells and area come from the summary of its run.
+set box_summaries {}
+foreach box $boxes {
+  lassign [split $box =] module box_summary
+  lappend rtl_options -blackbox $module
+  dict set box_summaries $module $box_summary
+}
+read_rtl -top $top -define PST_SYNTHESIS {*}$rtl_options {*}[list_files $file_list]
 set_keep_hierarchy {*}$keep_modules
 set_reset_inputs $reset
 
 # A memory over the limit is cut to one word, so the run still reports it and then fails
 set_memory_limit -mock 4096
 read_sdc $sdc
+
+# A share of the period to build for, below 1 where a netlist must keep a margin for its timing
+# with ideal clocks and fan-out wires
+if {$aim ne ""} {
+  set_layout_estimate -figures [list aim $aim]
+}
 synthesize
 
 report_results > $out_dir/results.rpt
@@ -121,7 +140,8 @@ if {$estimate_path ne ""} {
 }
 
 # Cells and area per unit, over all its instances
-# A module that is built once serves every instance, so the report lists it once.
+# A module that is built once serves every instance, so the report lists it once. Variants of one
+# module, by parameters (__hash) or by constants (\$n), count as that module.
 set instances {}
 set netlist [open $out_dir/$top.v]
 while {[gets $netlist line] >= 0} {
@@ -131,11 +151,27 @@ while {[gets $netlist line] >= 0} {
 }
 close $netlist
 
+# A black box is a cell of its model in the netlist: its count and model area are taken out of the
+# module that holds it, and its own run's cells and area are put in their place.
+proc box_total {summary_file} {
+  foreach line [read_lines $summary_file] {
+    if {[regexp {^total\s+(\d+)\s+([0-9.]+)$} $line -> cells area]} {
+      return [list $cells $area]
+    }
+  }
+  error "$summary_file: no total line"
+}
+
+set boxes_found {}
 set units {}
+set module ""
 foreach line [read_lines $out_dir/cells.rpt] {
   if {[regexp {^=== design hierarchy ===} $line]} {
     set module ""
   } elseif {[regexp {^=== (\S+) ===} $line -> module]} {
+  } elseif {$module ne "" && [regexp {^\s+(\d+)\s+([0-9.]+)\s+(\S+)$} $line -> count area cell] &&
+            [dict exists $box_summaries $cell]} {
+    dict set boxes_found $cell [list $module $count $area]
   } elseif {[regexp {^\s+(\d+)\s+([0-9.]+) cells$} $line -> cells area]} {
     if {$module eq ""} {
       set total [list $cells $area]
@@ -143,6 +179,7 @@ foreach line [read_lines $out_dir/cells.rpt] {
     }
     set count [expr {$module eq $top ? 1 : ([dict exists $instances $module] ? [dict get $instances $module] : 0)}]
     regsub {\$\d+$} $module {} unit
+    regsub {__[0-9a-f]+$} $unit {} unit
     if {![dict exists $units $unit]} {
       dict set units $unit {0 0 0.0}
     }
@@ -151,12 +188,37 @@ foreach line [read_lines $out_dir/cells.rpt] {
       [expr {$unit_area + $count * $area}]]
   }
 }
-puts $summary ""
-puts $summary [format "%-20s %9s %9s %12s" unit instances cells "area (um2)"]
-dict for {unit figures} $units {
-  puts $summary [format "%-20s %9d %9d %12.1f" $unit {*}$figures]
+
+set rest $total
+set whole $total
+dict for {box box_summary} $box_summaries {
+  if {![dict exists $boxes_found $box]} {
+    error "$out_dir/cells.rpt: the black box $box is not in the netlist"
+  }
+  lassign [dict get $boxes_found $box] holder count model_area
+  if {$holder ne $top} {
+    error "$out_dir/cells.rpt: the black box $box lies in $holder, not in $top"
+  }
+  lassign [dict get $units $top] top_count top_cells top_area
+  dict set units $top [list $top_count [expr {$top_cells - $count}] [expr {$top_area - $model_area}]]
+  lassign [box_total $box_summary] box_cells box_area
+  dict set units "$box (box)" [list $count [expr {$count * $box_cells}] [expr {$count * $box_area}]]
+  lassign $rest rest_cells rest_area
+  set rest [list [expr {$rest_cells - $count}] [expr {$rest_area - $model_area}]]
+  lassign $whole whole_cells whole_area
+  set whole [list [expr {$whole_cells - $count + $count * $box_cells}] \
+    [expr {$whole_area - $model_area + $count * $box_area}]]
 }
-puts $summary [format "%-20s %9s %9d %12.1f" total "" {*}$total]
+
+puts $summary ""
+puts $summary [format "%-28s %9s %9s %12s" unit instances cells "area (um2)"]
+dict for {unit figures} $units {
+  puts $summary [format "%-28s %9d %9d %12.1f" $unit {*}$figures]
+}
+if {[dict size $box_summaries] > 0} {
+  puts $summary [format "%-28s %9s %9d %12.1f" "total without the boxes" "" {*}$rest]
+}
+puts $summary [format "%-28s %9s %9d %12.1f" total "" {*}$whole]
 
 puts $summary ""
 puts $summary "ten worst endpoints, each with its worst path"

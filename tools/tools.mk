@@ -28,8 +28,11 @@ elab_findings = grep -E '^(Warning|ERROR|Error)' $(1) | grep -v -F '$(PLATFORM_D
 
 # Synthesis
 
-# $(call synth_run,OUTDIR,FILELIST,TOP,SDC,LIBS,KEEP_MODULES,DONT_USE,RESET)
-synth_run = $(SYNTH_TOOL) tools/synth.tcl $(1) $(2) $(3) $(4) "$(5)" "$(6)" $(SYNTH_THREADS) "$(7)" $(8)
+# $(call synth_run,OUTDIR,FILELIST,TOP,SDC,LIBS,KEEP_MODULES,DONT_USE,RESET[,PARAMS,BOXES,AIM])
+# PARAMS are NAME=VALUE sizes of the top. BOXES are MODULE=SUMMARY pairs of modules built in a run of
+# their own, whose timing models are among LIBS. AIM is the share of the period to build for.
+synth_run = $(SYNTH_TOOL) tools/synth.tcl $(1) $(2) $(3) $(4) "$(5)" "$(6)" $(SYNTH_THREADS) "$(7)" $(8) \
+  "$(9)" "$(10)" "$(11)"
 
 tool-versions:
 	@$(SIM_TOOL) --version
