@@ -115,7 +115,8 @@ help:
 	@echo "formal    every formal/*/*.sby"
 	@echo "coverage  line and branch coverage of both blocks' tests in Verilator, and cover points"
 	@echo "mutants   mutant runs of the units in UNITS=\"...\""
-	@echo "bf-synth  full-size synthesis of the beamformer at the ASAP7 slow corner"
+	@echo "bf-synth  full-size synthesis of the beamformer at the ASAP7 slow corner, the lane first"
+	@echo "bf-synth-check  the same at 16 elements beside a flat synthesis"
 	@echo "bf-mutants  beamformer mutant runs of the units in BF_UNITS=\"...\""
 	@echo "bf-test   the beamformer's unit tests and cases only"
 	@echo "ci-times  the targets of CI_TARGETS=\"...\" side by side, with each one's wall time"
@@ -318,16 +319,83 @@ $(BUILD)/synth/$(TOP).v: $(RTL_DEPS) syn/pst_top.sdc tools/synth.tcl
 	else tail -n 20 $(@D)/synth.log; cat $(@D)/summary.txt 2>/dev/null || true; exit 1; fi
 
 # Beamformer synthesis at full size, outside CI
-bf-synth: $(BUILD)/bf-synth/$(BF_TOP).v
-	@cat $(BUILD)/bf-synth/summary.txt
+# The 128 lanes are one module, so it is built once. The lane is synthesized alone under its own
+# constraints, OpenSTA writes a timing model of that netlist, and the rest of the top is
+# synthesized with every lane a black box timed by the model. The lane keeps a margin in synthesis
+# (BF_LANE_AIM, a share of the period), because its model is frozen and later steps can't mend it.
+# bf-synth-check runs the same at 16 elements beside a flat synthesis of that size.
+BF_LANE := pst_bf_lane
+BF_LANE_MODULES := pst_bf_lane_prep pst_bf_lane_words pst_bf_lane_walk pst_bf_lane_weight \
+  pst_bf_lane_token pst_bf_lane_product
+BF_REST_MODULES := $(filter-out $(BF_LANE),$(BF_UNIT_MODULES)) pst_bf_dist
+BF_LANE_AIM ?= 0.95
+BF_SYNTH_DIR := $(BUILD)/bf-synth
+bf_synth_params_full :=
+bf_synth_params_e16 := ELEMENTS=16
 
-$(BUILD)/bf-synth/$(BF_TOP).v: $(RTL_DEPS) syn/pst_bf_top.sdc tools/synth.tcl
+bf-synth: $(BF_SYNTH_DIR)/full/top/$(BF_TOP).v $(BF_SYNTH_DIR)/full/top/timing.txt
+	@echo "== lane"; cat $(BF_SYNTH_DIR)/full/lane/summary.txt
+	@echo "== lane in OpenSTA"; cat $(BF_SYNTH_DIR)/full/lane/model_timing.txt
+	@echo "== top with the lane models"; cat $(BF_SYNTH_DIR)/full/top/summary.txt
+	@echo "== top in OpenSTA"; cat $(BF_SYNTH_DIR)/full/top/timing.txt
+
+# Worst slack of both methods at 16 elements, side by side. A figure that is missing fails.
+bf_figure = figure=$$(sed -n 's/^$(2) \(-\{0,1\}[0-9.]*\)\( ps\)\{0,1\}$$/\1/p' $(1) | head -n 1); \
+  [ -n "$$figure" ] || { echo "$(1): no line '$(2)'"; exit 1; }
+
+bf_check_row = $(call bf_figure,$(BF_SYNTH_DIR)/e16/flat/$(1),$(2)); flat=$$figure; \
+  $(call bf_figure,$(BF_SYNTH_DIR)/e16/top/$(1),$(2)); top=$$figure; \
+  $(call bf_figure,$(BF_SYNTH_DIR)/e16/lane/$(3),$(2)); lane=$$figure; \
+  printf '%-58s %12.1f %12.1f %12.1f\n' "$(4)" $$flat $$top $$lane
+
+bf-synth-check: $(BF_SYNTH_DIR)/e16/flat/timing.txt $(BF_SYNTH_DIR)/e16/top/timing.txt
+	@printf '%-58s %12s %12s %12s\n' "16 elements, slow corner, ps" flat top lane
+	@$(call bf_check_row,results.rpt,worst slack,results.rpt,worst slack by synthesis (ideal clock, fan-out wires))
+	@$(call bf_check_row,results.rpt,total negative slack,results.rpt,total negative slack by synthesis)
+	@$(call bf_check_row,summary.txt,worst slack,summary.txt,worst slack by synthesis's estimate of the layout)
+	@$(call bf_check_row,timing.txt,worst slack,model_timing.txt,worst slack by OpenSTA (pin loads, no wires))
+	@$(call bf_check_row,timing.txt,total negative slack,model_timing.txt,total negative slack by OpenSTA)
+
+# A summary is printed also when the run fails on what it found
+bf_synth_fail = { tail -n 20 $(1)/synth.log; cat $(1)/summary.txt 2>/dev/null || true; exit 1; }
+
+$(BF_SYNTH_DIR)/%/lane/$(BF_LANE).v: $(RTL_DEPS) syn/pst_bf_lane.sdc tools/synth.tcl tools/tools.mk
 	@mkdir -p $(@D)
 	@rm -f $(@D)/summary.txt
-	@echo "synthesis log: $(@D)/synth.log"
-	@if $(call synth_run,$(@D),$(BF_RTL_F),$(BF_TOP),syn/pst_bf_top.sdc,$(BF_SYNTH_LIBS),$(BF_UNIT_MODULES),$(SYNTH_DONT_USE),rst_n) \
-	  > $(@D)/synth.log 2>&1; then :; \
-	else tail -n 20 $(@D)/synth.log; cat $(@D)/summary.txt 2>/dev/null || true; exit 1; fi
+	@echo "lane synthesis log: $(@D)/synth.log"
+	@$(call synth_run,$(@D),$(BF_RTL_F),$(BF_LANE),syn/pst_bf_lane.sdc,$(SLOW_LIBS),$(BF_LANE_MODULES),$(SYNTH_DONT_USE),rst_n,$(bf_synth_params_$*),,$(BF_LANE_AIM)) \
+	  > $(@D)/synth.log 2>&1 || $(call bf_synth_fail,$(@D))
+
+$(BF_SYNTH_DIR)/%/lane/$(BF_LANE).lib: $(BF_SYNTH_DIR)/%/lane/$(BF_LANE).v syn/bf_lane_model.tcl
+	@rm -f $@ $(@D)/model_timing.txt
+	@MODEL_LIBS="$(SLOW_LIBS)" MODEL_NETLIST=$< MODEL_TOP=$(BF_LANE) MODEL_SDC=syn/pst_bf_lane.sdc MODEL_LIB=$@ \
+	  sta -no_init -no_splash -exit syn/bf_lane_model.tcl > $(@D)/model.log 2>&1 || { tail -n 20 $(@D)/model.log; exit 1; }
+	@grep -q 'cell ("$(BF_LANE)")' $@ || { echo "$@: no cell $(BF_LANE)"; exit 1; }
+
+$(BF_SYNTH_DIR)/%/top/$(BF_TOP).v: $(BF_SYNTH_DIR)/%/lane/$(BF_LANE).lib $(RTL_DEPS) syn/pst_bf_top.sdc tools/synth.tcl tools/tools.mk
+	@mkdir -p $(@D)
+	@rm -f $(@D)/summary.txt
+	@echo "synthesis log of the top with the lane models: $(@D)/synth.log"
+	@$(call synth_run,$(@D),$(BF_RTL_F),$(BF_TOP),syn/pst_bf_top.sdc,$(BF_SYNTH_LIBS) $(abspath $<),$(BF_REST_MODULES),$(SYNTH_DONT_USE),rst_n,$(bf_synth_params_$*),$(BF_LANE)=$(BF_SYNTH_DIR)/$*/lane/summary.txt) \
+	  > $(@D)/synth.log 2>&1 || $(call bf_synth_fail,$(@D))
+
+# The top with its boxes, or the flat design, in OpenSTA
+bf_timing_lane = $(if $(filter %/top,$(1)),$(abspath $(BF_SYNTH_DIR)/$(patsubst %/top,%,$(1))/lane/$(BF_LANE).lib))
+
+$(BF_SYNTH_DIR)/%/timing.txt: $(BF_SYNTH_DIR)/%/$(BF_TOP).v syn/bf_top_timing.tcl
+	@rm -f $@
+	@TIMING_LIBS="$(BF_SYNTH_LIBS) $(call bf_timing_lane,$*)" TIMING_NETLIST=$< TIMING_TOP=$(BF_TOP) \
+	  TIMING_SDC=syn/pst_bf_top.sdc TIMING_BOXES="$(if $(call bf_timing_lane,$*),$(BF_LANE))" TIMING_OUT=$@.tmp \
+	  sta -no_init -no_splash -exit syn/bf_top_timing.tcl > $(@D)/timing.log 2>&1 || { tail -n 20 $(@D)/timing.log; exit 1; }
+	@mv $@.tmp $@
+
+# The whole design in one run, as a check of the method at a size where it fits
+$(BF_SYNTH_DIR)/%/flat/$(BF_TOP).v: $(RTL_DEPS) syn/pst_bf_top.sdc tools/synth.tcl tools/tools.mk
+	@mkdir -p $(@D)
+	@rm -f $(@D)/summary.txt
+	@echo "flat synthesis log: $(@D)/synth.log"
+	@$(call synth_run,$(@D),$(BF_RTL_F),$(BF_TOP),syn/pst_bf_top.sdc,$(BF_SYNTH_LIBS),$(BF_UNIT_MODULES) pst_bf_dist,$(SYNTH_DONT_USE),rst_n,$(bf_synth_params_$*)) \
+	  > $(@D)/synth.log 2>&1 || $(call bf_synth_fail,$(@D))
 
 # Layout
 
@@ -536,5 +604,5 @@ clean:
 
 FORCE:
 
-.PHONY: all help lint elab test model-test coverage formal synth bf-synth $(PHONY_PNR) mutants mutants-draw \
+.PHONY: all help lint elab test model-test coverage formal synth bf-synth bf-synth-check $(PHONY_PNR) mutants mutants-draw \
   bf-mutants bf-mutants-draw ci-times $(CI_TARGETS:%=ci-%) clean FORCE
