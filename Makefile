@@ -327,6 +327,8 @@ $(BUILD)/synth/$(TOP).v: $(RTL_DEPS) syn/pst_top.sdc tools/synth.tcl
 BF_LANE := pst_bf_lane
 BF_LANE_MODULES := pst_bf_lane_prep pst_bf_lane_words pst_bf_lane_walk pst_bf_lane_weight \
   pst_bf_lane_token pst_bf_lane_product
+# pst_bf_dist is kept so that each group keeps its own registers. Flattened, the eight groups' equal
+# registers were joined into one, whose net then ran to all 128 lanes.
 BF_REST_MODULES := $(filter-out $(BF_LANE),$(BF_UNIT_MODULES)) pst_bf_dist
 BF_LANE_AIM ?= 0.95
 BF_SYNTH_DIR := $(BUILD)/bf-synth
@@ -394,7 +396,7 @@ $(BF_SYNTH_DIR)/%/flat/$(BF_TOP).v: $(RTL_DEPS) syn/pst_bf_top.sdc tools/synth.t
 	@mkdir -p $(@D)
 	@rm -f $(@D)/summary.txt
 	@echo "flat synthesis log: $(@D)/synth.log"
-	@$(call synth_run,$(@D),$(BF_RTL_F),$(BF_TOP),syn/pst_bf_top.sdc,$(BF_SYNTH_LIBS),$(BF_UNIT_MODULES) pst_bf_dist,$(SYNTH_DONT_USE),rst_n,$(bf_synth_params_$*)) \
+	@$(call synth_run,$(@D),$(BF_RTL_F),$(BF_TOP),syn/pst_bf_top.sdc,$(BF_SYNTH_LIBS),$(BF_REST_MODULES) $(BF_LANE),$(SYNTH_DONT_USE),rst_n,$(bf_synth_params_$*)) \
 	  > $(@D)/synth.log 2>&1 || $(call bf_synth_fail,$(@D))
 
 # Layout
