@@ -768,6 +768,16 @@ module tb_bf_top
         expect_arguments(tokens, 2);
         push_then_write(10'(hex_argument(tokens, 1)), 32'(hex_argument(tokens, 2)));
       end
+      "apb_back_to_back": begin
+        expect_arguments(tokens, 1);
+        u_apb.set_back_to_back(decimal_argument(tokens, 1) != 0);
+      end
+      "expect_waits": begin
+        expect_arguments(tokens, 1);
+        if (longint'(u_apb.last_waits) != longint'(decimal_argument(tokens, 1)))
+          script_fail($sformatf("the access set up in cycle %0d had %0d wait states",
+                                u_apb.setup_cycle, u_apb.last_waits));
+      end
       "reset_on": begin
         // reset_on ar|aw|now COUNT CYCLES, then the first access: "id" or ADDR DATA
         if (tokens.size() == 5 && tokens[4] == "id")
