@@ -79,6 +79,16 @@ A case is a JSON object with these keys:
                                            the cycle the next job's start condition held from its
                                            first AR and compares it with Y + offset.
     {"read": [addr, expect, mask]}, {"write": [addr, data]}, {"poll": [addr, expect, mask, cycles]}
+    {"write_strobe": [addr, data, strobe]}, {"expect_start": offset}
+    {"stage": job, "tag": t}               load the registers as the later push of that tag will,
+                                           so that the push itself writes none
+    {"back_to_back": [step, ...]}          run the steps' accesses with every setup phase right
+                                           after the access phase before. Each access's wait
+                                           states are checked against the specification's, and a
+                                           push step may carry "aim": offset, which aims its last
+                                           register write so that the push follows it directly.
+  Any step may carry "waits": n, the wait states the specification gives its push (push and
+  refuse) or its last access. The generator refuses a case whose n differs from the rule.
 """
 
 import argparse
@@ -275,22 +285,80 @@ def place_channel(job, settings, data, rng, memory, image):
 
 
 # Script
+# Commands that take no simulated time and make no access, so an access after them still follows
+# the one before directly in a back-to-back run
+ZERO_TIME = {"mark", "hold_write", "expect_waits", "apb_back_to_back", "latency", "write_latency",
+             "stall", "read_error", "write_error", "watchdog", "dump"}
+
+
+def push_waits(previous, write, address, data):
+    """Wait states of an access: one for a push right after a write at 0x040 or above."""
+    if not (write and address == model.CONTROL and data & 1 and previous):
+        return 0
+    previous_write, previous_address = previous
+    return 1 if previous_write and previous_address >= model.CH_BASE_LO else 0
+
+
 class Script:
     def __init__(self):
         self.lines = []
         self.shadow = {}
+        self.back_to_back = False
+        self.previous = None
+        self.waits = 0
+        self.push_waits = None
 
     def emit(self, *tokens):
         self.lines.append(" ".join(str(t) for t in tokens))
+        self.follow([str(t) for t in tokens])
+
+    def follow(self, tokens):
+        """Track the access that the next one follows directly. In a run, every access is followed
+        by a check of its wait states."""
+        name = tokens[0]
+        if name in ("write", "write_refused", "write_strobe"):
+            accesses = [(True, int(tokens[1], 16), int(tokens[2], 16))]
+        elif name in ("read", "poll"):
+            accesses = [(False, int(tokens[1], 16), 0)]
+        elif name == "pop_completion":
+            accesses = [(False, model.COMPLETION, 0)]
+        elif name == "aim":
+            self.previous = None
+            kind = tokens[2]
+            if kind in ("write", "write_refused"):
+                accesses = [(True, int(tokens[3], 16), int(tokens[4], 16))]
+            elif kind in ("read", "pop"):
+                accesses = [(False, model.COMPLETION, 0)]
+            else:
+                accesses = []
+        elif name in ZERO_TIME:
+            return
+        else:
+            self.previous = None
+            return
+        for write, address, data in accesses:
+            self.waits = push_waits(self.previous, write, address, data)
+            if write and address == model.CONTROL and data & 1:
+                self.push_waits = self.waits
+            self.previous = (write, address) if self.back_to_back else None
+        if self.back_to_back and accesses:
+            self.lines.append(f"expect_waits {self.waits}")
 
     def write(self, offset, value):
         self.emit("write", f"{offset:03x}", f"{value & 0xFFFF_FFFF:x}")
 
-    def load(self, job):
-        for offset, value in model.register_writes(job):
-            if self.shadow.get(offset, 0) != value:
+    def load(self, job, aim=None):
+        """Write the registers that differ. With aim, the last of them is an aimed access."""
+        writes = [(offset, value) for offset, value in model.register_writes(job)
+                  if self.shadow.get(offset, 0) != value]
+        for number, (offset, value) in enumerate(writes):
+            if aim is not None and number == len(writes) - 1:
+                self.emit("aim", aim, "write", f"{offset:03x}", f"{value & 0xFFFF_FFFF:x}")
+            else:
                 self.write(offset, value)
-                self.shadow[offset] = value
+            self.shadow[offset] = value
+        if aim is not None and not writes:
+            raise CaseError("an aimed push needs a register to write before it")
 
     def reset(self):
         self.shadow = {}
@@ -327,6 +395,27 @@ def main():
     return 0
 
 
+# Steps that may stand in a back-to-back run: accesses and steps that take no time
+RUN_STEPS = {"write", "write_strobe", "read", "push", "refuse", "pop", "pop_empty", "abort", "load",
+             "stage", "poll", "wait", "aim", "hold", "mark"}
+
+
+def expand_runs(steps):
+    """Open and close each back-to-back run around its steps."""
+    expanded = []
+    for number, step in enumerate(steps):
+        if next(iter(step)) != "back_to_back":
+            expanded.append(step)
+            continue
+        inner = step["back_to_back"]
+        for item in inner:
+            key = next(iter(item))
+            if key not in RUN_STEPS or item.get("then_write"):
+                raise CaseError(f"step {number}: {key} cannot stand in a back-to-back run")
+        expanded += [{"apb_run": True}, *inner, {"apb_run": False}]
+    return expanded
+
+
 def generate(case_path, out):
     try:
         case = json.loads(case_path.read_text())
@@ -340,6 +429,7 @@ def generate(case_path, out):
         raise CaseError(f"size must be \"full\" or absent, not {case['size']!r}")
     if case.get("size") == "full" and model.SIZES != model.FULL_SIZES:
         raise CaseError("the case needs the full build")
+    case["steps"] = expand_runs(case["steps"])
     rng = np.random.default_rng(case.get("seed", 0))
     bench = case.get("testbench", {})
     latency = bench.get("latency", 20)
@@ -415,7 +505,7 @@ def generate(case_path, out):
     expected_completions = []
     records = []
     estimate = 0
-    def push(number, step, emit_push):
+    def push(number, step, emit_push, aim=None):
         nonlocal estimate
         tag = step["tag"]
         entry = jobs[step["push"]]
@@ -426,7 +516,7 @@ def generate(case_path, out):
         status = step.get("status", "done")
         if status not in STATUS_CODES:
             raise CaseError(f"step {number}: unknown status {status}")
-        script.load(job)
+        script.load(job, aim)
         if "mark" in step:
             script.emit("mark", step["mark"])
         emit_push()
@@ -452,7 +542,7 @@ def generate(case_path, out):
             else:
                 def emit_push():
                     script.write(model.CONTROL, 3 if step.get("abort") else 1)
-            push(number, step, emit_push)
+            push(number, step, emit_push, step.get("aim"))
         elif key == "aim":
             offset = str(step["aim"])
             if "push" in step and step.get("refused"):
@@ -603,11 +693,35 @@ def generate(case_path, out):
             address, data = step["write"]
             script.write(address, data)
             script.shadow[address] = None
+        elif key == "write_strobe":
+            address, data, strobe = step["write_strobe"]
+            script.emit("write_strobe", f"{address:03x}", f"{data & 0xFFFF_FFFF:x}", f"{strobe:x}")
+            script.shadow[address] = None
+        elif key == "stage":
+            tag = step["tag"]
+            if tag not in pushes:
+                raise CaseError(f"step {number}: stage of tag {tag}, never pushed")
+            script.load(dict(jobs[step["stage"]]["job"], tag=tag, out_base=pushes[tag]["out_base"]))
+        elif key == "apb_run":
+            script.back_to_back = step["apb_run"]
+            script.previous = None
+            script.emit("apb_back_to_back", int(step["apb_run"]))
+        elif key == "expect_start":
+            script.emit("expect_start", step["expect_start"])
         elif key == "poll":
             address, expect, mask, timeout = step["poll"]
             script.emit("poll", f"{address:03x}", f"{expect:x}", f"{mask:x}", timeout)
         else:
             raise CaseError(f"step {number}: unknown step {key}")
+        if "waits" in step:
+            seen = script.push_waits if key in ("push", "refuse") else script.waits
+            if seen != step["waits"]:
+                raise CaseError(f"step {number}: the specification gives {seen} wait states, the "
+                                f"case expects {step['waits']}")
+            if not script.back_to_back:
+                if key == "refuse":
+                    raise CaseError(f"step {number}: a refused push's waits are checked in a run")
+                script.emit("expect_waits", seen)
 
     # Expected frames
     expected = {"checks": sorted(checks), "pushes": [], "completions": [],
