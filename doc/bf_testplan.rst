@@ -129,6 +129,14 @@ in cycle Y and that the setup phase lay where it was aimed, and ``expect_post`` 
      - A geometry, angle, weight or window write in the access right after a push, since one APB
        port cannot carry both in one cycle
      - Every job runs with the values its push copied
+   * - ``apb_back_to_back``
+     - Push set up in the posting cycle right after a staging write, to a full queue whose head
+       job leaves at the edge that ends that cycle
+     - One wait state, and accepted, because the held push takes effect one cycle later.
+       ``STATUS`` read right after shows 4 queued jobs and the head job running.
+   * - ``apb_back_to_back``
+     - ``COMPLETION`` read in the posting cycle with the queue empty, and popped again right after
+     - Zero, then the new entry with its counts
 
 Unit testbenches
 ----------------
@@ -187,6 +195,14 @@ Cases
    * - ``collide_push_start``, ``collide_completion``, ``collide_abort_finish``,
        ``collide_abort_last_response``, ``collide_write_after_push``
      - Same-cycle requests, as listed under Aimed accesses
+   * - ``apb_back_to_back``
+     - Accesses set up right after the access phase before, each checked for the wait states
+       the specification gives it: writes read back at once (strobes, tables, read-only and
+       unmapped addresses), a push right after a staging write with its one wait state and the
+       value just written, pushes right after a write below 0x040 or a read with none, a push and
+       abort that aborts only the running job, a refused push with ``IRQ_STATUS`` read, cleared
+       with ``apb_pstrb[0]`` low and high and read again, pops with ``STATUS`` and the head counts
+       read between them, and a push right after a write to an unmapped address at 0x0A0
    * - ``refused_pushes``, ``tables_rewritten``, ``completions_unread``
      - Each push check, tables and geometry rewritten under queued jobs, and completions left
        unread with more jobs than entries
