@@ -22,6 +22,20 @@ module pst_tb_apb_driver
   longint unsigned access_start_cycle;
   logic [7:0] access_addr;
 
+  // Wait states of an access set up in the first cycle after rst_n rises
+  localparam int RELEASE_WAITS = 2;
+
+  // Setup cycle and wait states of the last access, and the bus use
+  longint unsigned setup_cycle;
+  int last_waits;
+  bit previous_known;
+  longint unsigned previous_end;
+  longint unsigned release_cycle;
+  bit release_known;
+  longint unsigned access_count;
+  longint unsigned chained_count;
+  int largest_waits;
+
   // Staging registers as last written, for partial restaging
   logic [31:0] staged[8'h10:8'h38];
   bit staged_known;
@@ -43,6 +57,12 @@ module pst_tb_apb_driver
     apb_penable = 0;
     foreach (staged[i]) staged[i] = '0;
     staged_known = 1;
+    previous_known = 0;
+  end
+
+  always @(posedge rst_n) begin
+    release_cycle = tb_cycle + 1;
+    release_known = 1;
   end
 
   // Requests change on the falling edge, so they never race the design's sampling edge
@@ -52,6 +72,40 @@ module pst_tb_apb_driver
       apb_penable = 0;
     end
   end
+
+  // PREADY may be low only while rst_n is low and in the first two access cycles after its release,
+  // so an access set up in the first cycle after the release has two wait states and every later
+  // one none. An access cycle is labelled with the cycle that its rising edge ends.
+  function automatic bit wait_allowed(input longint unsigned cycle);
+    if (rst_n !== 1'b1) return 1;
+    return release_known && cycle >= release_cycle && cycle <= release_cycle + RELEASE_WAITS;
+  endfunction
+
+  // Wait states are counted at each rising edge of the access phase, and one that is not allowed
+  // fails at once
+  task automatic count_waits(input int unsigned caller_epoch, input longint unsigned setup,
+                             input string what, output int waits);
+    waits = 0;
+    while (!apb_pready && epoch == caller_epoch) begin
+      waits++;
+      if (!wait_allowed(setup + longint'(waits)))
+        tb_fail($sformatf(
+                "%s set up in cycle %0d: PREADY low in access cycle %0d, which the specification allows only in reset and two cycles after it",
+                what,
+                setup,
+                waits
+                ));
+      @(posedge clk);
+    end
+    if (epoch != caller_epoch) return;
+    if (previous_known && setup == previous_end + 1) chained_count++;
+    access_count++;
+    if (waits > largest_waits) largest_waits = waits;
+    setup_cycle = setup;
+    last_waits = waits;
+    previous_known = 1;
+    previous_end = setup + 1 + longint'(waits);
+  endtask
 
   task automatic acquire(input int unsigned caller_epoch, output bit ok);
     while (busy && epoch == caller_epoch) @(posedge clk);
@@ -64,6 +118,8 @@ module pst_tb_apb_driver
                          input logic [3:0] strb, output logic [31:0] rdata, output logic slverr,
                          output bit ok);
     int unsigned caller_epoch = epoch;
+    longint unsigned setup;
+    int waits;
 
     acquire(caller_epoch, ok);
     if (!ok) return;
@@ -73,6 +129,7 @@ module pst_tb_apb_driver
     @(negedge clk);
     ok = epoch == caller_epoch;
     if (!ok) return;
+    setup = tb_cycle + 1;
     apb_psel = 1;
     apb_penable = 0;
     apb_pwrite = write;
@@ -87,7 +144,8 @@ module pst_tb_apb_driver
     apb_penable = 1;
 
     @(posedge clk);
-    while (!apb_pready && epoch == caller_epoch) @(posedge clk);
+    count_waits(caller_epoch, setup, $sformatf("APB %s of %02h", write ? "write" : "read", addr),
+                waits);
     ok = epoch == caller_epoch;
     rdata = apb_prdata;
     slverr = apb_pslverr;
@@ -182,7 +240,8 @@ module pst_tb_apb_driver
   // First access after a reset. It starts on the edge where rst_n rises and must see exactly two
   // wait states.
   task automatic read_id_after_reset();
-    int waits = 0;
+    longint unsigned setup = tb_cycle + 1;
+    int waits;
 
     busy = 1;
     access_start_cycle = tb_cycle;
@@ -197,11 +256,7 @@ module pst_tb_apb_driver
     @(negedge clk);
     apb_penable = 1;
     @(posedge clk);
-    while (!apb_pready) begin
-      waits++;
-      if (waits > 8) tb_fail("APB read of ID after reset: PREADY still low after 8 access cycles");
-      @(posedge clk);
-    end
+    count_waits(epoch, setup, "APB read of ID after reset", waits);
     if (apb_prdata !== ID_VALUE || apb_pslverr !== 1'b0)
       tb_fail($sformatf(
               "APB read of ID after reset: expected %08h, seen %08h with PSLVERR %b",
@@ -216,6 +271,10 @@ module pst_tb_apb_driver
               ));
     busy = 0;
   endtask
+
+  final
+    $display("APB: %0d accesses, %0d set up right after the access before, at most %0d wait states",
+             access_count, chained_count, largest_waits);
 
   function string pending();
     if (!busy) return "APB idle";
