@@ -107,7 +107,7 @@ module pst_bf_tb_apb_driver
     longint unsigned since_release;
     if (release_known && setup_cycle >= release_cycle) begin
       since_release = setup_cycle - release_cycle;
-      if (since_release < RELEASE_WAITS) allowed = RELEASE_WAITS - int'(since_release);
+      if (since_release < longint'(RELEASE_WAITS)) allowed = RELEASE_WAITS - int'(since_release);
     end
     if (write && address[9:2] == REG_CONTROL[9:2] && data[0] && previous_known &&
         previous_write && previous_address >= STAGING_FIRST && setup_cycle == previous_setup + 2 &&
