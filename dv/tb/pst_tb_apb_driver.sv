@@ -78,7 +78,7 @@ module pst_tb_apb_driver
   // one none. An access cycle is labelled with the cycle that its rising edge ends.
   function automatic bit wait_allowed(input longint unsigned cycle);
     if (rst_n !== 1'b1) return 1;
-    return release_known && cycle >= release_cycle && cycle <= release_cycle + RELEASE_WAITS;
+    return release_known && cycle >= release_cycle && cycle <= release_cycle + longint'(RELEASE_WAITS);
   endfunction
 
   // Wait states are counted at each rising edge of the access phase, and one that is not allowed
