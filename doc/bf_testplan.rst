@@ -28,7 +28,9 @@ word written in the wrong place or not written shows.
        accesses
    * - ``dv/bf/tb/pst_bf_tb_apb_driver.sv``
      - APB requester with write, refused write, read-and-compare and poll, an access placed in a
-       given cycle and an access chained to the one before
+       given cycle, an access chained to the one before, and runs of back-to-back transfers
+       (each SETUP in the cycle after the ACCESS before). It counts every access's wait states
+       and fails one that waits longer than the specification allows.
    * - ``dv/bf/tb/pst_bf_tb_axi_memory.sv``
      - AXI4 subordinate with read and write latency, random stalls on every channel, error
        injection by address, a write response held until released, and reset
