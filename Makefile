@@ -89,6 +89,12 @@ RUN_TEST := scripts/run-test
 VL_FLAGS := --cc --exe --main --timing --assert -Wno-fatal --x-assign unique --x-initial unique
 VL_COVERAGE_FLAGS := $(VL_FLAGS) --coverage-line --coverage-user
 
+# The Verilator runs of make test use the coverage build and leave their data, which make coverage
+# merges, so no test runs twice. TEST_COVERAGE= gives the plain build, which the mutant runs take.
+TEST_COVERAGE ?= yes
+vl_build := $(if $(TEST_COVERAGE),coverage,verilator)
+vl_coverage_file = $(if $(TEST_COVERAGE),+verilator+coverage+file+$(1)/coverage.dat)
+
 # Verilator writes the C++ and a make of our own compiles it. Under make -j that make takes its
 # jobs from our job server, so the models and the tests share the cores, and a serial make gives
 # it VL_JOBS jobs. Verilator's own build would join the files into one per job, which leaves a
@@ -203,15 +209,10 @@ $(BUILD)/coverage/top/model.status: $(BUILD)/filelists/top.f $(TB_DEPS)
 $(BUILD)/speed/top/model.status: $(BUILD)/filelists/top.f $(TB_DEPS)
 	@$(call vl_model,$(VL_SPEED_FLAGS),$<,tb_top,$(VL_SPEED_MAKE))
 
-$(BUILD)/tests/verilator/unit/%.result: $(BUILD)/verilator/unit/%/model.status
+$(BUILD)/tests/verilator/unit/%.result: $(BUILD)/$(vl_build)/unit/%/model.status
 	@$(RUN_TEST) $@ $* MODEL=$< 'MISSING=$(call unit_missing,$*)' \
 	  'GEN=$(call unit_gen,$*,$(basename $@))' \
-	  'SIM=$(<D)/obj/Vtb_$* +dir=$(basename $@) $(VL_RUN)'
-
-$(BUILD)/tests/coverage/unit/%.result: $(BUILD)/coverage/unit/%/model.status
-	@$(RUN_TEST) $@ $* MODEL=$< 'MISSING=$(call unit_missing,$*)' \
-	  'GEN=$(call unit_gen,$*,$(basename $@))' \
-	  'SIM=$(<D)/obj/Vtb_$* +dir=$(basename $@) $(VL_RUN) +verilator+coverage+file+$(basename $@)/coverage.dat'
+	  'SIM=$(<D)/obj/Vtb_$* +dir=$(basename $@) $(VL_RUN) $(call vl_coverage_file,$(basename $@))'
 
 $(BUILD)/tests/simulator/unit/%.result: $(TB_DEPS) $$(wildcard dv/unit/$$*/*)
 	@$(RUN_TEST) $@ $* 'MISSING=$(call unit_missing,$*)' \
@@ -219,11 +220,11 @@ $(BUILD)/tests/simulator/unit/%.result: $(TB_DEPS) $$(wildcard dv/unit/$$*/*)
 	  'GEN=$(call unit_gen,$*,$(basename $@))' \
 	  'SIM=$(call sim_run,dv/unit/$*/tb.f,tb_$*,$(SEED),$(call unit_dut,$*),+dir=$(basename $@))'
 
-$(BUILD)/tests/verilator/case/%.result: dv/tests/cases/%.json $(BUILD)/verilator/top/model.status \
+$(BUILD)/tests/verilator/case/%.result: dv/tests/cases/%.json $(BUILD)/$(vl_build)/top/model.status \
   $(MODEL_DEPS)
-	@$(RUN_TEST) $@ $* MODEL=$(BUILD)/verilator/top/model.status \
+	@$(RUN_TEST) $@ $* MODEL=$(BUILD)/$(vl_build)/top/model.status \
 	  'GEN=$(call case_gen,$*,$(basename $@))' \
-	  'SIM=$(BUILD)/verilator/top/obj/Vtb_top +dir=$(basename $@) $(VL_RUN)' \
+	  'SIM=$(BUILD)/$(vl_build)/top/obj/Vtb_top +dir=$(basename $@) $(VL_RUN) $(call vl_coverage_file,$(basename $@))' \
 	  'CHECK=$(call case_check,$*,$(basename $@))'
 
 $(SPEED_CASES:%=$(BUILD)/tests/verilator/case/%.result): $(BUILD)/tests/verilator/case/%.result: \
@@ -231,13 +232,6 @@ $(SPEED_CASES:%=$(BUILD)/tests/verilator/case/%.result): $(BUILD)/tests/verilato
 	@$(RUN_TEST) $@ $* MODEL=$(BUILD)/speed/top/model.status \
 	  'GEN=$(call case_gen,$*,$(basename $@))' \
 	  'SIM=$(BUILD)/speed/top/obj/Vtb_top +dir=$(basename $@) $(VL_RUN)' \
-	  'CHECK=$(call case_check,$*,$(basename $@))'
-
-$(BUILD)/tests/coverage/case/%.result: dv/tests/cases/%.json $(BUILD)/coverage/top/model.status \
-  $(MODEL_DEPS)
-	@$(RUN_TEST) $@ $* MODEL=$(BUILD)/coverage/top/model.status \
-	  'GEN=$(call case_gen,$*,$(basename $@))' \
-	  'SIM=$(BUILD)/coverage/top/obj/Vtb_top +dir=$(basename $@) $(VL_RUN) +verilator+coverage+file+$(basename $@)/coverage.dat' \
 	  'CHECK=$(call case_check,$*,$(basename $@))'
 
 $(BUILD)/tests/simulator/case/%.result: dv/tests/cases/%.json $(BUILD)/filelists/top.f $(TB_DEPS) \
@@ -258,12 +252,24 @@ COVERAGE_WAIVERS := dv/coverage_waivers.txt
 COVERAGE_PLANS := tracker=doc/testplan.rst beamformer=doc/bf_testplan.rst
 COVERAGE_FILE_LISTS := tracker=$(RTL_F) beamformer=$(BF_RTL_F)
 COVERAGE_RESULTS := $(BF_COVERAGE_RESULTS) \
-  $(filter-out $(patsubst %,$(BUILD)/tests/coverage/case/%.result,$(COVERAGE_SKIP)), \
-  $(call test_results,coverage))
+  $(filter-out $(patsubst %,$(BUILD)/tests/verilator/case/%.result,$(COVERAGE_SKIP)), \
+  $(call test_results,verilator))
 
-# Only the data of this run's tests is merged, so a skipped or removed test leaves nothing behind
+# These are make test's own Verilator results, so under make test coverage each test runs once.
+# Only the data of this run's tests is merged, so a skipped or removed test leaves nothing behind,
+# and a test that passed without leaving data fails the target.
+ifeq ($(TEST_COVERAGE),)
+ifneq ($(filter coverage,$(MAKECMDGOALS)),)
+$(error coverage: TEST_COVERAGE is empty, so the tests would leave no data)
+endif
+endif
+
 coverage: $(COVERAGE_RESULTS)
 	@$(RUN_TEST) --summary $(KNOWN_ISSUES) $^ || true
+	@missing=0; for r in $^; do \
+	  if [ "$$(cat $$r)" = PASS ] && [ ! -f $${r%.result}/coverage.dat ]; then \
+	    echo "coverage: $${r%.result} passed and left no coverage data"; missing=$$((missing + 1)); fi; \
+	done; [ $$missing -eq 0 ]
 	@dat=$$(for r in $^; do if [ -f $${r%.result}/coverage.dat ]; then echo $${r%.result}/coverage.dat; fi; done); \
 	if [ -z "$$dat" ]; then echo "coverage: no coverage data"; exit 1; fi; \
 	verilator_coverage --write $(BUILD)/coverage/coverage.dat $$dat; \

@@ -57,6 +57,13 @@ A case that measures a target of the full size carries ``"size": "full"`` and ru
 only, on the full build. Every other case runs on the reduced build in Verilator and in the
 simulator.
 
+The unit tests and the reduced cases run in both simulators for the same reason as the tracker's.
+Verilator is two-state and randomizes X values, and the simulator keeps the testbench in four
+states, starts the design from a random state and schedules events its own way, so each catches
+faults that the other can hide. The full-size cases measure figures of the full build and run in
+Verilator alone, on the model built for run time. The reduced model and the unit models of ``make
+test`` are built with coverage, and ``make coverage`` merges the data of those runs.
+
 .. list-table:: Cases on the full build
    :header-rows: 1
 

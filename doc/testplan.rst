@@ -496,8 +496,17 @@ error. Both wait at most 8,000 cycles, and the run fails if the second error was
 Coverage run and exclusions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make coverage`` runs the unit tests and the top-level cases in Verilator with line and user
-coverage, merges the data and reports line and branch coverage of every file in ``rtl/``. Branches
+Every unit test and top-level case runs in Verilator and in the simulator, except ``throughput_full``,
+which runs in Verilator alone on a model built for run time. We keep both because they fail in
+different ways. Verilator runs two states with X values replaced by random ones, while the
+simulator keeps the testbench in four states, starts the design from a random state of its own and
+orders events by its own scheduler, so a race or an unwritten value that one of them hides tends to
+show in the other. The Verilator models of ``make test`` are built with line and user coverage, so
+the coverage data comes from those same runs and no test runs twice.
+
+``make coverage`` takes the Verilator runs of the unit tests and the top-level cases, running any
+that are not up to date, merges the data they left and reports line and branch coverage of every
+file in ``rtl/``. A test that passed without leaving data fails the target. Branches
 are the if, else, case and conditional-operator points, and a point counts once per unit test or
 top-level context that compiles it. The target is 90 % of lines and of branches. ``throughput_full``
 is left out because it reaches nothing the smaller cases miss, and it alone would take longer than

@@ -39,8 +39,8 @@ BF_TEST_RESULTS = $(foreach s,$(bf_sims), \
   $(foreach t,$(BF_UNIT_TESTS),$(BUILD)/tests/$(s)/bf/unit/$(t).result) \
   $(foreach t,$(call bf_cases_in,$(s)),$(BUILD)/tests/$(s)/bf/case/$(t).result))
 BF_FULL_RESULTS = $(if $(filter verilator,$(bf_sims)),$(BF_FULL_CASES:%=$(BUILD)/tests/verilator/bf/case/%.result))
-BF_COVERAGE_RESULTS = $(BF_UNIT_TESTS:%=$(BUILD)/tests/coverage/bf/unit/%.result) \
-  $(BF_REDUCED_CASES:%=$(BUILD)/tests/coverage/bf/case/%.result)
+BF_COVERAGE_RESULTS = $(BF_UNIT_TESTS:%=$(BUILD)/tests/verilator/bf/unit/%.result) \
+  $(BF_REDUCED_CASES:%=$(BUILD)/tests/verilator/bf/case/%.result)
 
 bf-test: $$(BF_FULL_RESULTS) $$(filter-out $$(BF_FULL_RESULTS),$$(BF_TEST_RESULTS))
 	@$(RUN_TEST) --summary $(KNOWN_ISSUES) $^
@@ -65,8 +65,8 @@ $(BUILD)/filelists/bf_top.f: FORCE
 
 # Verilator models
 #
-# The reduced model serves every functional case, and a coverage build of it the coverage run.
-# The full model runs only the cases of the full size and is built once for all of them. Its 128
+# The reduced model serves every functional case, built with coverage unless TEST_COVERAGE is
+# empty. The full model runs only the cases of the full size and is built once for all of them. Its 128
 # lanes give some 100 MB of C++ and the reduced model's 16 lanes some 18 MB, in functions so large
 # that the default -Os takes far longer than the runs save. So every model of the top is split into
 # small functions and compiled at -O1, with its run-once code at -O0.
@@ -98,15 +98,10 @@ $(BUILD)/coverage/bf/unit/%/model.status: $(BF_TB_DEPS) $$(wildcard dv/bf/unit/$
 
 # Unit tests
 
-$(BUILD)/tests/verilator/bf/unit/%.result: $(BUILD)/verilator/bf/unit/%/model.status
+$(BUILD)/tests/verilator/bf/unit/%.result: $(BUILD)/$(vl_build)/bf/unit/%/model.status
 	@$(RUN_TEST) $@ $* MODEL=$< 'MISSING=$(call bf_unit_missing,$*)' \
 	  'GEN=$(call bf_unit_gen,$*,$(basename $@))' \
-	  'SIM=$(<D)/obj/Vtb_$* +dir=$(basename $@) $(VL_RUN)'
-
-$(BUILD)/tests/coverage/bf/unit/%.result: $(BUILD)/coverage/bf/unit/%/model.status
-	@$(RUN_TEST) $@ $* MODEL=$< 'MISSING=$(call bf_unit_missing,$*)' \
-	  'GEN=$(call bf_unit_gen,$*,$(basename $@))' \
-	  'SIM=$(<D)/obj/Vtb_$* +dir=$(basename $@) $(VL_RUN) +verilator+coverage+file+$(basename $@)/coverage.dat'
+	  'SIM=$(<D)/obj/Vtb_$* +dir=$(basename $@) $(VL_RUN) $(call vl_coverage_file,$(basename $@))'
 
 $(BUILD)/tests/simulator/bf/unit/%.result: $(BF_TB_DEPS) $$(wildcard dv/bf/unit/$$*/*)
 	@$(RUN_TEST) $@ $* 'MISSING=$(call bf_unit_missing,$*)' \
@@ -117,10 +112,10 @@ $(BUILD)/tests/simulator/bf/unit/%.result: $(BF_TB_DEPS) $$(wildcard dv/bf/unit/
 # Cases
 
 $(BUILD)/tests/verilator/bf/case/%.result: $(BF_CASE_DIR)/%.json \
-  $(BUILD)/verilator/bf/top/model.status $(BF_MODEL_DEPS)
-	@TEST_TIMEOUT=$(BF_CASE_TIMEOUT) $(RUN_TEST) $@ $* MODEL=$(BUILD)/verilator/bf/top/model.status \
+  $(BUILD)/$(vl_build)/bf/top/model.status $(BF_MODEL_DEPS)
+	@TEST_TIMEOUT=$(BF_CASE_TIMEOUT) $(RUN_TEST) $@ $* MODEL=$(BUILD)/$(vl_build)/bf/top/model.status \
 	  'GEN=$(call bf_case_gen,$*,$(basename $@),$(BF_SIZES))' \
-	  'SIM=$(BUILD)/verilator/bf/top/obj/Vtb_bf_top +dir=$(basename $@) $(VL_RUN)' \
+	  'SIM=$(BUILD)/$(vl_build)/bf/top/obj/Vtb_bf_top +dir=$(basename $@) $(VL_RUN) $(call vl_coverage_file,$(basename $@))' \
 	  'CHECK=$(call bf_case_check,$*,$(basename $@),$(BF_SIZES))'
 
 $(BF_FULL_CASES:%=$(BUILD)/tests/verilator/bf/case/%.result): $(BUILD)/tests/verilator/bf/case/%.result: \
@@ -129,13 +124,6 @@ $(BF_FULL_CASES:%=$(BUILD)/tests/verilator/bf/case/%.result): $(BUILD)/tests/ver
 	  'GEN=$(call bf_case_gen,$*,$(basename $@),)' \
 	  'SIM=$(BUILD)/verilator/bf/full/obj/Vtb_bf_top +dir=$(basename $@) $(VL_RUN)' \
 	  'CHECK=$(call bf_case_check,$*,$(basename $@),)'
-
-$(BUILD)/tests/coverage/bf/case/%.result: $(BF_CASE_DIR)/%.json \
-  $(BUILD)/coverage/bf/top/model.status $(BF_MODEL_DEPS)
-	@TEST_TIMEOUT=$(BF_CASE_TIMEOUT) $(RUN_TEST) $@ $* MODEL=$(BUILD)/coverage/bf/top/model.status \
-	  'GEN=$(call bf_case_gen,$*,$(basename $@),$(BF_SIZES))' \
-	  'SIM=$(BUILD)/coverage/bf/top/obj/Vtb_bf_top +dir=$(basename $@) $(VL_RUN) +verilator+coverage+file+$(basename $@)/coverage.dat' \
-	  'CHECK=$(call bf_case_check,$*,$(basename $@),$(BF_SIZES))'
 
 $(BUILD)/tests/simulator/bf/case/%.result: $(BF_CASE_DIR)/%.json $(BUILD)/filelists/bf_top.f \
   $(BF_TB_DEPS) $(BF_MODEL_DEPS)
