@@ -470,7 +470,8 @@ class Slots:
 def run_tests(tree, tests, sim, timeout):
     """Runs the tests in a tree and returns each verdict."""
     results = [f"build/tests/{sim}/{test}.result" for test in tests]
-    command = ["make", "-C", str(tree), "--no-print-directory", f"SIMS={sim}",
+    # A mutant needs no coverage data, so Verilator runs take the plain build
+    command = ["make", "-C", str(tree), "--no-print-directory", f"SIMS={sim}", "TEST_COVERAGE=",
                f"TEST_TIMEOUT={timeout}", "BUILD=build"] + results
     subprocess.run(command, capture_output=True, text=True)
     verdicts = {}
@@ -517,7 +518,14 @@ def run_mutant(row, tests, sim, timeout):
     indent = lines[line - 1][:len(lines[line - 1]) - len(lines[line - 1].lstrip())]
     lines[line - 1] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    verdicts = run_tests(tree, tests, sim, timeout)
+
+    # The tests run in the row's order and the first kill ends the row, so a row names its
+    # cheapest killing test first. A mutant that does not build fails every test alike.
+    verdicts = {}
+    for test in tests:
+        verdicts.update(run_tests(tree, [test], sim, timeout))
+        if verdicts[test].startswith(KILL_VERDICTS + ("FAIL build",)):
+            break
     killers = [test for test, verdict in verdicts.items() if verdict.startswith(KILL_VERDICTS)]
     if killers and PROVED.match(row["waiver"]):
         return "error", f"killed by {' '.join(killers)} although its waiver says proved equivalent", line
