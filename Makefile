@@ -504,18 +504,38 @@ $(GATE_DIR)/%-reset.result: $(NETLIST_BUILD)/$(GATE_DESIGN)/%.v $(GATE_DEPS)
 # CI
 
 # The targets run side by side under one job server, so the cores are shared and never
-# oversubscribed, and each one's output is kept apart and printed when it ends
+# oversubscribed, and each one's output is kept apart and printed when it ends. A target's recipe
+# records its exit code, wall time and the CPU time of everything it ran, and ci-times fails
+# afterwards for any target that failed, so that make -k still runs the rest.
 CI_TARGETS ?= test coverage formal lint elab
 CI_DIR := $(BUILD)/ci
 
 ci-times: $(CI_TARGETS:%=ci-%)
+	@failed=0; \
+	printf '%-12s %8s %8s  %s\n' target "wall s" "CPU s" result; \
+	for t in $(CI_TARGETS); do \
+	  if read -r name code wall cpu < $(CI_DIR)/$$t.time; then :; else code=missing wall=- cpu=-; fi; \
+	  if [ "$$code" = 0 ]; then verdict=passed; else verdict="failed ($$code)"; failed=1; fi; \
+	  printf '%-12s %8s %8s  %s\n' $$t $$wall $$cpu "$$verdict"; \
+	done; \
+	$(if $(filter test,$(CI_TARGETS)),$(if $(filter coverage,$(CI_TARGETS)), \
+	  echo "The CPU time of test includes the Verilator runs whose data coverage merges";)) \
+	[ $$failed -eq 0 ]
 
 $(CI_TARGETS:%=ci-%): ci-%:
 	@mkdir -p $(CI_DIR)
-	@start=$$(date +%s); code=0; \
-	$(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1 || code=$$?; \
-	echo "$* $$code $$(( $$(date +%s) - start ))" > $(CI_DIR)/$*.time; \
-	cat $(CI_DIR)/$*.log; exit $$code
+	@rm -f $(CI_DIR)/$*.time
+	@code=0; TIMEFORMAT='%R %U %S'; \
+	{ time $(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; } 2> $(CI_DIR)/$*.rusage || code=$$?; \
+	read -r wall user system < <(tail -n 1 $(CI_DIR)/$*.rusage); \
+	echo "$* $$code $${wall%.*} $$(awk -v u=$$user -v s=$$system 'BEGIN { printf "%d", u + s }')" > $(CI_DIR)/$*.time; \
+	cat $(CI_DIR)/$*.log
+
+# make coverage takes make test's results, so beside it coverage starts when test has ended and
+# only merges their data. Two makes would otherwise run the same tests into the same files.
+ifneq ($(filter test,$(CI_TARGETS)),)
+ci-coverage: | ci-test
+endif
 
 # Beamformer layout
 
