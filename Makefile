@@ -301,13 +301,19 @@ formal: $(FORMAL_RESULTS)
 	[ $$known -eq 0 ] || echo "known issues: $$known proofs failed as listed in $(KNOWN_ISSUES)"; \
 	echo "formal: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
-# A .sby file names its sources relative to its own folder. An undecided or failed task gives a
-# nonzero exit, and both count as a failure.
+# A .sby file names its sources relative to its own folder. An undecided, timed-out or failed task
+# gives a nonzero exit, and each counts as a failure. Every task has a time limit of its own in its
+# .sby file, and FORMAL_TIMEOUT stops a whole proof that runs past it, which also fails.
+FORMAL_TIMEOUT ?= 3600
+
 $(BUILD)/formal/%.result: formal/%.sby $(RTL_DEPS) $(wildcard formal/*/*)
 	@mkdir -p $(@D)
-	@if (cd $(<D) && sby -f --prefix $(abspath $(basename $@)) $(<F)) > $(basename $@).log 2>&1; \
+	@start=$$(date +%s); \
+	if (cd $(<D) && timeout --kill-after=30 $(FORMAL_TIMEOUT) sby -f --prefix $(abspath $(basename $@)) $(<F)) \
+	  > $(basename $@).log 2>&1; \
 	then echo PASS > $@; \
-	else echo FAIL > $@; fi; echo "$$(cat $@) formal/$*"
+	else code=$$?; echo FAIL > $@; [ $$code -ne 124 ] || echo "formal/$*: stopped after $(FORMAL_TIMEOUT) s"; fi; \
+	echo "$$(cat $@) formal/$* ($$(( $$(date +%s) - start )) s)"
 
 # Synthesis
 

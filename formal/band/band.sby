@@ -13,6 +13,7 @@ progress: mode prove
 progress: depth 12
 reach: mode cover
 reach: depth 70
+timeout 1200
 
 [engines]
 prove: smtbmc yices

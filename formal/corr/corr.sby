@@ -29,6 +29,7 @@ reach: depth 60
 pipeline_reach: mode cover
 pipeline_reach: depth 6
 multiclock off
+timeout 600
 
 [engines]
 routing: abc pdr

@@ -8,6 +8,7 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 40
+timeout 600
 
 [engines]
 prove: abc pdr

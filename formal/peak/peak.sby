@@ -7,6 +7,7 @@ reduced
 
 [options]
 reduced: mode prove
+timeout 2100
 
 [engines]
 reduced: abc pdr
