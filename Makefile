@@ -203,8 +203,14 @@ $(BUILD)/coverage/unit/%/model.status: $(TB_DEPS) $$(wildcard dv/unit/$$*/*)
 $(BUILD)/verilator/top/model.status: $(BUILD)/filelists/top.f $(TB_DEPS)
 	@$(call vl_model,$(VL_FLAGS),$<,tb_top)
 
+# The coverage build of the top has functions so large that at the default -Os it took longer than
+# the plain build several times over, so it is split into small functions and compiled at -O1,
+# its run-once code at -O0, as the beamformer's models are
+VL_TOP_COVERAGE_FLAGS := $(VL_COVERAGE_FLAGS) --output-split-cfuncs 800
+VL_TOP_COVERAGE_MAKE := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
 $(BUILD)/coverage/top/model.status: $(BUILD)/filelists/top.f $(TB_DEPS)
-	@$(call vl_model,$(VL_COVERAGE_FLAGS),$<,tb_top)
+	@$(call vl_model,$(VL_TOP_COVERAGE_FLAGS),$<,tb_top,$(VL_TOP_COVERAGE_MAKE))
 
 $(BUILD)/speed/top/model.status: $(BUILD)/filelists/top.f $(TB_DEPS)
 	@$(call vl_model,$(VL_SPEED_FLAGS),$<,tb_top,$(VL_SPEED_MAKE))
