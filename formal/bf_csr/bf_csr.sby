@@ -17,6 +17,7 @@ range: mode bmc
 range: depth 3
 range_frame: mode bmc
 range_frame: depth 3
+timeout 600
 
 [engines]
 smtbmc bitwuzla

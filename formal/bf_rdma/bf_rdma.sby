@@ -11,6 +11,7 @@ prove: mode prove
 prove: depth 4
 abort: mode prove
 abort: depth 4
+timeout 600
 
 [engines]
 smtbmc bitwuzla

@@ -9,6 +9,7 @@ prove
 [options]
 prove: mode prove
 prove: depth 6
+timeout 600
 
 [engines]
 smtbmc bitwuzla

@@ -15,6 +15,7 @@ lines: depth 4
 # The last cover needs 30 cycles
 cover: mode cover
 cover: depth 32
+timeout 2100
 
 [engines]
 smtbmc bitwuzla
