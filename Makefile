@@ -289,7 +289,10 @@ coverage: $(COVERAGE_RESULTS)
 
 # Formal
 
-FORMAL_JOBS := $(wildcard formal/*/*.sby)
+# The longest proofs start first (peak and rdma took over 11 CPU minutes each, band over 6)
+FORMAL_FIRST := formal/peak/peak.sby formal/rdma/rdma.sby formal/band/band.sby
+FORMAL_JOBS := $(foreach f,$(FORMAL_FIRST),$(wildcard $(f))) \
+  $(filter-out $(FORMAL_FIRST),$(wildcard formal/*/*.sby))
 FORMAL_RESULTS := $(patsubst formal/%.sby,$(BUILD)/formal/%.result,$(FORMAL_JOBS))
 
 # A proof that fails and is listed in the known issues as formal/<folder>/<name> is reported with
