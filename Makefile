@@ -289,8 +289,8 @@ coverage: $(COVERAGE_RESULTS)
 
 # Formal
 
-# The longest proofs start first (peak and rdma took over 11 CPU minutes each, band over 6)
-FORMAL_FIRST := formal/peak/peak.sby formal/rdma/rdma.sby formal/band/band.sby
+# The longest proofs start first (wdma took 17 CPU minutes, peak and rdma over 11 each, band over 6)
+FORMAL_FIRST := formal/wdma/wdma.sby formal/rdma/rdma.sby formal/peak/peak.sby formal/band/band.sby
 FORMAL_JOBS := $(foreach f,$(FORMAL_FIRST),$(wildcard $(f))) \
   $(filter-out $(FORMAL_FIRST),$(wildcard formal/*/*.sby))
 FORMAL_RESULTS := $(patsubst formal/%.sby,$(BUILD)/formal/%.result,$(FORMAL_JOBS))

@@ -32,6 +32,7 @@ cover: mode cover
 cover: depth 50
 cover_jobs: mode cover
 cover_jobs: depth 30
+timeout 3300
 
 [engines]
 smtbmc bitwuzla
