@@ -89,6 +89,12 @@ RUN_TEST := scripts/run-test
 VL_FLAGS := --cc --exe --main --timing --assert -Wno-fatal --x-assign unique --x-initial unique
 VL_COVERAGE_FLAGS := $(VL_FLAGS) --coverage-line --coverage-user
 
+# The Verilator runs of make test use the coverage build and leave their data, which make coverage
+# merges, so no test runs twice. TEST_COVERAGE= gives the plain build, which the mutant runs take.
+TEST_COVERAGE ?= yes
+vl_build := $(if $(TEST_COVERAGE),coverage,verilator)
+vl_coverage_file = $(if $(TEST_COVERAGE),+verilator+coverage+file+$(1)/coverage.dat)
+
 # Verilator writes the C++ and a make of our own compiles it. Under make -j that make takes its
 # jobs from our job server, so the models and the tests share the cores, and a serial make gives
 # it VL_JOBS jobs. Verilator's own build would join the files into one per job, which leaves a
@@ -198,21 +204,22 @@ $(BUILD)/coverage/unit/%/model.status: $(TB_DEPS) $$(wildcard dv/unit/$$*/*)
 $(BUILD)/verilator/top/model.status: $(BUILD)/filelists/top.f $(TB_DEPS)
 	@$(call vl_model,$(VL_FLAGS),$<,tb_top)
 
+# The coverage build of the top has functions so large that at the default -Os it took longer than
+# the plain build several times over, so it is split into small functions and compiled at -O1,
+# its run-once code at -O0, as the beamformer's models are
+VL_TOP_COVERAGE_FLAGS := $(VL_COVERAGE_FLAGS) --output-split-cfuncs 800
+VL_TOP_COVERAGE_MAKE := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
 $(BUILD)/coverage/top/model.status: $(BUILD)/filelists/top.f $(TB_DEPS)
-	@$(call vl_model,$(VL_COVERAGE_FLAGS),$<,tb_top)
+	@$(call vl_model,$(VL_TOP_COVERAGE_FLAGS),$<,tb_top,$(VL_TOP_COVERAGE_MAKE))
 
 $(BUILD)/speed/top/model.status: $(BUILD)/filelists/top.f $(TB_DEPS)
 	@$(call vl_model,$(VL_SPEED_FLAGS),$<,tb_top,$(VL_SPEED_MAKE))
 
-$(BUILD)/tests/verilator/unit/%.result: $(BUILD)/verilator/unit/%/model.status
+$(BUILD)/tests/verilator/unit/%.result: $(BUILD)/$(vl_build)/unit/%/model.status
 	@$(RUN_TEST) $@ $* MODEL=$< 'MISSING=$(call unit_missing,$*)' \
 	  'GEN=$(call unit_gen,$*,$(basename $@))' \
-	  'SIM=$(<D)/obj/Vtb_$* +dir=$(basename $@) $(VL_RUN)'
-
-$(BUILD)/tests/coverage/unit/%.result: $(BUILD)/coverage/unit/%/model.status
-	@$(RUN_TEST) $@ $* MODEL=$< 'MISSING=$(call unit_missing,$*)' \
-	  'GEN=$(call unit_gen,$*,$(basename $@))' \
-	  'SIM=$(<D)/obj/Vtb_$* +dir=$(basename $@) $(VL_RUN) +verilator+coverage+file+$(basename $@)/coverage.dat'
+	  'SIM=$(<D)/obj/Vtb_$* +dir=$(basename $@) $(VL_RUN) $(call vl_coverage_file,$(basename $@))'
 
 $(BUILD)/tests/simulator/unit/%.result: $(TB_DEPS) $$(wildcard dv/unit/$$*/*)
 	@$(RUN_TEST) $@ $* 'MISSING=$(call unit_missing,$*)' \
@@ -220,11 +227,11 @@ $(BUILD)/tests/simulator/unit/%.result: $(TB_DEPS) $$(wildcard dv/unit/$$*/*)
 	  'GEN=$(call unit_gen,$*,$(basename $@))' \
 	  'SIM=$(call sim_run,dv/unit/$*/tb.f,tb_$*,$(SEED),$(call unit_dut,$*),+dir=$(basename $@))'
 
-$(BUILD)/tests/verilator/case/%.result: dv/tests/cases/%.json $(BUILD)/verilator/top/model.status \
+$(BUILD)/tests/verilator/case/%.result: dv/tests/cases/%.json $(BUILD)/$(vl_build)/top/model.status \
   $(MODEL_DEPS)
-	@$(RUN_TEST) $@ $* MODEL=$(BUILD)/verilator/top/model.status \
+	@$(RUN_TEST) $@ $* MODEL=$(BUILD)/$(vl_build)/top/model.status \
 	  'GEN=$(call case_gen,$*,$(basename $@))' \
-	  'SIM=$(BUILD)/verilator/top/obj/Vtb_top +dir=$(basename $@) $(VL_RUN)' \
+	  'SIM=$(BUILD)/$(vl_build)/top/obj/Vtb_top +dir=$(basename $@) $(VL_RUN) $(call vl_coverage_file,$(basename $@))' \
 	  'CHECK=$(call case_check,$*,$(basename $@))'
 
 $(SPEED_CASES:%=$(BUILD)/tests/verilator/case/%.result): $(BUILD)/tests/verilator/case/%.result: \
@@ -232,13 +239,6 @@ $(SPEED_CASES:%=$(BUILD)/tests/verilator/case/%.result): $(BUILD)/tests/verilato
 	@$(RUN_TEST) $@ $* MODEL=$(BUILD)/speed/top/model.status \
 	  'GEN=$(call case_gen,$*,$(basename $@))' \
 	  'SIM=$(BUILD)/speed/top/obj/Vtb_top +dir=$(basename $@) $(VL_RUN)' \
-	  'CHECK=$(call case_check,$*,$(basename $@))'
-
-$(BUILD)/tests/coverage/case/%.result: dv/tests/cases/%.json $(BUILD)/coverage/top/model.status \
-  $(MODEL_DEPS)
-	@$(RUN_TEST) $@ $* MODEL=$(BUILD)/coverage/top/model.status \
-	  'GEN=$(call case_gen,$*,$(basename $@))' \
-	  'SIM=$(BUILD)/coverage/top/obj/Vtb_top +dir=$(basename $@) $(VL_RUN) +verilator+coverage+file+$(basename $@)/coverage.dat' \
 	  'CHECK=$(call case_check,$*,$(basename $@))'
 
 $(BUILD)/tests/simulator/case/%.result: dv/tests/cases/%.json $(BUILD)/filelists/top.f $(TB_DEPS) \
@@ -259,12 +259,24 @@ COVERAGE_WAIVERS := dv/coverage_waivers.txt
 COVERAGE_PLANS := tracker=doc/testplan.rst beamformer=doc/bf_testplan.rst
 COVERAGE_FILE_LISTS := tracker=$(RTL_F) beamformer=$(BF_RTL_F)
 COVERAGE_RESULTS := $(BF_COVERAGE_RESULTS) \
-  $(filter-out $(patsubst %,$(BUILD)/tests/coverage/case/%.result,$(COVERAGE_SKIP)), \
-  $(call test_results,coverage))
+  $(filter-out $(patsubst %,$(BUILD)/tests/verilator/case/%.result,$(COVERAGE_SKIP)), \
+  $(call test_results,verilator))
 
-# Only the data of this run's tests is merged, so a skipped or removed test leaves nothing behind
+# These are make test's own Verilator results, so under make test coverage each test runs once.
+# Only the data of this run's tests is merged, so a skipped or removed test leaves nothing behind,
+# and a test that passed without leaving data fails the target.
+ifeq ($(TEST_COVERAGE),)
+ifneq ($(filter coverage,$(MAKECMDGOALS)),)
+$(error coverage: TEST_COVERAGE is empty, so the tests would leave no data)
+endif
+endif
+
 coverage: $(COVERAGE_RESULTS)
 	@$(RUN_TEST) --summary $(KNOWN_ISSUES) $^ || true
+	@missing=0; for r in $^; do \
+	  if [ "$$(cat $$r)" = PASS ] && [ ! -f $${r%.result}/coverage.dat ]; then \
+	    echo "coverage: $${r%.result} passed and left no coverage data"; missing=$$((missing + 1)); fi; \
+	done; [ $$missing -eq 0 ]
 	@dat=$$(for r in $^; do if [ -f $${r%.result}/coverage.dat ]; then echo $${r%.result}/coverage.dat; fi; done); \
 	if [ -z "$$dat" ]; then echo "coverage: no coverage data"; exit 1; fi; \
 	verilator_coverage --write $(BUILD)/coverage/coverage.dat $$dat; \
@@ -278,7 +290,10 @@ coverage: $(COVERAGE_RESULTS)
 
 # Formal
 
-FORMAL_JOBS := $(wildcard formal/*/*.sby)
+# The longest proofs start first (wdma took 17 CPU minutes, peak and rdma over 11 each, band over 6)
+FORMAL_FIRST := formal/wdma/wdma.sby formal/rdma/rdma.sby formal/peak/peak.sby formal/band/band.sby
+FORMAL_JOBS := $(foreach f,$(FORMAL_FIRST),$(wildcard $(f))) \
+  $(filter-out $(FORMAL_FIRST),$(wildcard formal/*/*.sby))
 FORMAL_RESULTS := $(patsubst formal/%.sby,$(BUILD)/formal/%.result,$(FORMAL_JOBS))
 
 # A proof that fails and is listed in the known issues as formal/<folder>/<name> is reported with
@@ -296,13 +311,19 @@ formal: $(FORMAL_RESULTS)
 	[ $$known -eq 0 ] || echo "known issues: $$known proofs failed as listed in $(KNOWN_ISSUES)"; \
 	echo "formal: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
-# A .sby file names its sources relative to its own folder. An undecided or failed task gives a
-# nonzero exit, and both count as a failure.
+# A .sby file names its sources relative to its own folder. An undecided, timed-out or failed task
+# gives a nonzero exit, and each counts as a failure. Every task has a time limit of its own in its
+# .sby file, and FORMAL_TIMEOUT stops a whole proof that runs past it, which also fails.
+FORMAL_TIMEOUT ?= 3600
+
 $(BUILD)/formal/%.result: formal/%.sby $(RTL_DEPS) $(wildcard formal/*/*)
 	@mkdir -p $(@D)
-	@if (cd $(<D) && sby -f --prefix $(abspath $(basename $@)) $(<F)) > $(basename $@).log 2>&1; \
+	@start=$$(date +%s); \
+	if (cd $(<D) && timeout --kill-after=30 $(FORMAL_TIMEOUT) sby -f --prefix $(abspath $(basename $@)) $(<F)) \
+	  > $(basename $@).log 2>&1; \
 	then echo PASS > $@; \
-	else echo FAIL > $@; fi; echo "$$(cat $@) formal/$*"
+	else code=$$?; echo FAIL > $@; [ $$code -ne 124 ] || echo "formal/$*: stopped after $(FORMAL_TIMEOUT) s"; fi; \
+	echo "$$(cat $@) formal/$* ($$(( $$(date +%s) - start )) s)"
 
 # Synthesis
 
@@ -568,18 +589,38 @@ $(GATE_DIR)/%-reset.result: $(NETLIST_BUILD)/$(GATE_DESIGN)/%.v $(GATE_DEPS)
 # CI
 
 # The targets run side by side under one job server, so the cores are shared and never
-# oversubscribed, and each one's output is kept apart and printed when it ends
+# oversubscribed, and each one's output is kept apart and printed when it ends. A target's recipe
+# records its exit code, wall time and the CPU time of everything it ran, and ci-times fails
+# afterwards for any target that failed, so that make -k still runs the rest.
 CI_TARGETS ?= test coverage formal lint elab
 CI_DIR := $(BUILD)/ci
 
 ci-times: $(CI_TARGETS:%=ci-%)
+	@failed=0; \
+	printf '%-12s %8s %8s  %s\n' target "wall s" "CPU s" result; \
+	for t in $(CI_TARGETS); do \
+	  if read -r name code wall cpu < $(CI_DIR)/$$t.time; then :; else code=missing wall=- cpu=-; fi; \
+	  if [ "$$code" = 0 ]; then verdict=passed; else verdict="failed ($$code)"; failed=1; fi; \
+	  printf '%-12s %8s %8s  %s\n' $$t $$wall $$cpu "$$verdict"; \
+	done; \
+	$(if $(filter test,$(CI_TARGETS)),$(if $(filter coverage,$(CI_TARGETS)), \
+	  echo "The CPU time of test includes the Verilator runs whose data coverage merges";)) \
+	[ $$failed -eq 0 ]
 
 $(CI_TARGETS:%=ci-%): ci-%:
 	@mkdir -p $(CI_DIR)
-	@start=$$(date +%s); code=0; \
-	$(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1 || code=$$?; \
-	echo "$* $$code $$(( $$(date +%s) - start ))" > $(CI_DIR)/$*.time; \
-	cat $(CI_DIR)/$*.log; exit $$code
+	@rm -f $(CI_DIR)/$*.time
+	@code=0; TIMEFORMAT='%R %U %S'; \
+	{ time $(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; } 2> $(CI_DIR)/$*.rusage || code=$$?; \
+	read -r wall user system < <(tail -n 1 $(CI_DIR)/$*.rusage); \
+	echo "$* $$code $${wall%.*} $$(awk -v u=$$user -v s=$$system 'BEGIN { printf "%d", u + s }')" > $(CI_DIR)/$*.time; \
+	cat $(CI_DIR)/$*.log
+
+# make coverage takes make test's results, so beside it coverage starts when test has ended and
+# only merges their data. Two makes would otherwise run the same tests into the same files.
+ifneq ($(filter test,$(CI_TARGETS)),)
+ci-coverage: | ci-test
+endif
 
 # Beamformer layout
 
