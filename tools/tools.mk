@@ -10,9 +10,11 @@ SYNTH_TOOL ?= gatesyn
 sim_build = $(SIM_TOOL) sim --lint-only -f $(1) --top $(2) $(addprefix -G ,$(3))
 
 # $(call sim_run,FILELIST,TOP,SEED,DUT,PLUSARGS,PARAMS) compiles and runs, with DUT started from a
-# random state. A failed assertion does not stop the simulator, so a run ends after some errors, as
+# random state. Each run is one make job, so it keeps to one thread; left to itself the simulator
+# starts a thread per core, which cost more CPU time on a small case and oversubscribes the cores
+# under make -j. A failed assertion does not stop the simulator, so a run ends after some errors, as
 # in Verilator.
-sim_run = $(SIM_TOOL) sim -f $(1) --top $(2) --seed $(3) --cache $(BUILD)/simulator/cache --stop-after-errors 20 \
+sim_run = $(SIM_TOOL) sim --threads 1 --build-threads 1 -f $(1) --top $(2) --seed $(3) --cache $(BUILD)/simulator/cache --stop-after-errors 20 \
   $(if $(4),--two-state=random:$(3) --two-state-module $(4)) $(addprefix -G ,$(6)) $(5)
 
 # Synthesis lint
