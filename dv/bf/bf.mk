@@ -84,7 +84,16 @@ BF_FULL_VL_FLAGS = $(VL_FLAGS) --threads $(BF_FULL_THREADS) $(BF_VL_SPLIT)
 $(BUILD)/verilator/bf/top/model.status: $(BUILD)/filelists/bf_top.f $(BF_TB_DEPS)
 	@$(call vl_model,$(BF_VL_FLAGS),$<,tb_bf_top,$(BF_VL_MAKE))
 
-$(BUILD)/verilator/bf/full/model.status: $(BUILD)/filelists/bf_top.f $(BF_TB_DEPS)
+# The full model's file list is written when make reads this file, not by a forced rule. A forced
+# prerequisite runs first and make goes on to start other models meanwhile, which left the longest
+# build waiting behind up to ten shorter ones under make -j. Each make writes its own temporary
+# file because CI reads this file in several makes at once.
+BF_FULL_LIST := $(BUILD)/filelists/bf_full.f
+$(shell mkdir -p $(dir $(BF_FULL_LIST)) && tmp=$(BF_FULL_LIST).$$$$ && \
+  printf '%s\n' '-f $(BF_RTL_F)' $(BF_CHECKERS) '-f $(BF_TB_F)' > $$tmp && \
+  if cmp -s $$tmp $(BF_FULL_LIST); then rm $$tmp; else mv $$tmp $(BF_FULL_LIST); fi)
+
+$(BUILD)/verilator/bf/full/model.status: $(BF_FULL_LIST) $(BF_TB_DEPS)
 	@$(call vl_model,$(BF_FULL_VL_FLAGS),$<,tb_bf_top,$(BF_VL_MAKE))
 
 $(BUILD)/coverage/bf/top/model.status: $(BUILD)/filelists/bf_top.f $(BF_TB_DEPS)
