@@ -102,6 +102,13 @@ vl_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(VL_JOBS))
 SPEED_CASES ?= throughput_full
 VL_SPEED_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -O3 --x-assign fast --x-initial unique
 VL_SPEED_MAKE := OPT_FAST=-O2 OPT_GLOBAL=-O2
+
+# The speed model's file list is written when make reads the Makefile, for the reason given with the
+# beamformer's full model in dv/bf/bf.mk: a forced prerequisite let nine other models start first
+SPEED_LIST := $(BUILD)/filelists/speed_top.f
+$(shell mkdir -p $(dir $(SPEED_LIST)) && tmp=$(SPEED_LIST).$$$$ && \
+  printf '%s\n' '-f $(RTL_F)' $(filter-out $(TB_FILES),$(CHECKERS)) '-f dv/tb/tb.f' > $$tmp && \
+  if cmp -s $$tmp $(SPEED_LIST); then rm $$tmp; else mv $$tmp $(SPEED_LIST); fi)
 VL_RUN := +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 all: lint test elab
@@ -200,7 +207,7 @@ $(BUILD)/verilator/top/model.status: $(BUILD)/filelists/top.f $(TB_DEPS)
 $(BUILD)/coverage/top/model.status: $(BUILD)/filelists/top.f $(TB_DEPS)
 	@$(call vl_model,$(VL_COVERAGE_FLAGS),$<,tb_top)
 
-$(BUILD)/speed/top/model.status: $(BUILD)/filelists/top.f $(TB_DEPS)
+$(BUILD)/speed/top/model.status: $(SPEED_LIST) $(TB_DEPS)
 	@$(call vl_model,$(VL_SPEED_FLAGS),$<,tb_top,$(VL_SPEED_MAKE))
 
 $(BUILD)/tests/verilator/unit/%.result: $(BUILD)/verilator/unit/%/model.status
