@@ -345,6 +345,16 @@ def _band_terms(job, lines, k0, k1, elements):
     return xl, zk, rx, weight
 
 
+def _sample_tables(samples, first, width, record):
+    """Samples first .. first + width - 1 of every element, zero outside the record, and the
+    difference of each to the next, both (E, width) int32."""
+    table = np.zeros((samples.shape[0], width + 1), dtype=np.int32)
+    low, high = max(first, 0), min(first + width + 1, record)
+    if low < high:
+        table[:, low - first:high - first] = samples[:, low:high]
+    return table[:, :-1], np.diff(table, axis=1)
+
+
 def beamform(job, channel, elements=None, band_samples=None, chunk_lines=32):
     """Bit-exact output frame and counts of one job; channel is the (N, E, R) sample array."""
     elements = elements or ELEMENTS
@@ -358,49 +368,62 @@ def beamform(job, channel, elements=None, band_samples=None, chunk_lines=32):
     overflow = 0
     saturated = 0
     peak = 0
-    element_base = (np.arange(elements, dtype=np.int64) * record)[None, None, :]
-    flat = [np.ascontiguousarray(channel[a]).ravel() for a in range(angles)]
+
+    # Delays, sample indices, samples and weights all fit in int32, which halves the traffic of
+    # the (lines, samples, elements) arrays below. Only the sums over elements need int64.
+    channel = np.asarray(channel)
+    if channel.size and np.abs(channel).max() >= 1 << 16:
+        raise ValueError("channel samples must lie within 16 bits")
 
     for band_first in range(0, samples, band_samples):
         band = band_first // band_samples
         band_last = min(band_first + band_samples, samples)
+        width = band_last - band_first
         starts = [window_start(job, band, a, band_samples) for a in range(angles)]
         for first in range(0, padded, chunk_lines):
             chunk = np.arange(first, min(first + chunk_lines, padded), dtype=np.int64)
             live = chunk < lines
-            xl, zk, rx, weight = _band_terms(job, chunk, band_first, band_last, elements)
-            live3 = live[:, None, None]
+            all_live = bool(live.all())
             groups = len(chunk) // GROUP_LINES
-            total = np.zeros((len(chunk), band_last - band_first), dtype=np.int64)
+            xl, zk, rx, weight = _band_terms(job, chunk, band_first, band_last, elements)
+            rounded_rx = (rx + 2).astype(np.int32)
+            weight = weight.astype(np.int32)
+            weighted = int(np.count_nonzero(weight if all_live else weight[live]))
+            total = np.zeros((len(chunk), width), dtype=np.int64)
 
             for a in range(angles):
-                # Transmit and total delay
+                # Transmit and total delay, with the D16 rounding's +2 already in rounded_rx
                 acc = (job["time"][a] * (1 << 15) + zk[None, :] * job["cos"][a]
                        + xl[:, None] * job["sin"][a])
-                tx = (acc + (1 << 14)) >> 15
-                delay = tx[:, :, None] + rx
-                d16 = (delay + 2) >> 2
-                n = d16 >> 4
-                f = d16 & 15
+                tx = ((acc + (1 << 14)) >> 15).astype(np.int32)
+                f = tx[:, :, None] + rounded_rx
+                f >>= 2
+                n = f >> 4
+                f &= 15
 
-                # Lane word and inside test
-                tracked = np.where(live3, n, np.iinfo(np.int64).max)
-                m = tracked.reshape(groups, GROUP_LINES, *n.shape[1:]).min(axis=1)
-                c = lane_word(m, starts[a], job["window"])
-                low = np.repeat(starts[a] + 16 * c, GROUP_LINES, axis=0)
-                inside = (n >= low) & (n <= low + 30)
+                # Lane word from the lowest n of each group's live lines, and the inside test
+                tracked = n if all_live else np.where(live[:, None, None], n, np.iinfo(np.int32).max)
+                lowest = tracked.reshape(groups, GROUP_LINES, width, elements).min(axis=1)
+                low = (starts[a] + 16 * lane_word(lowest, starts[a], job["window"])).astype(np.int32)
+                offset = n.reshape(groups, GROUP_LINES, width, elements) - low[:, None]
+                inside = (offset.view(np.uint32) <= 30).reshape(n.shape)
 
-                # Interpolation
-                first_ok = (n >= 0) & (n < record)
-                second_ok = (n + 1 >= 0) & (n + 1 < record)
-                s0 = np.where(first_ok, flat[a][element_base + np.clip(n, 0, record - 1)], 0)
-                s1 = np.where(second_ok, flat[a][element_base + np.clip(n + 1, 0, record - 1)], 0)
-                v = s0 + (((s1 - s0) * f + 8) >> 4)
-                v = np.where(inside, v, 0)
-                total += (v * weight).sum(axis=2)
-
-                missed = live3 & (weight != 0) & ~inside
-                overflow += int(np.count_nonzero(missed))
+                # Interpolation from tables that cover every lane's two words, read at n and n + 1
+                table_first = int(low.min())
+                table_width = int(low.max()) + 32 - table_first
+                values, steps = _sample_tables(channel[a], table_first, table_width, record)
+                index = n - table_first
+                np.clip(index, 0, table_width - 2, out=index)
+                index += (np.arange(elements, dtype=np.int32) * table_width)[None, None, :]
+                v = steps.ravel()[index]
+                v *= f
+                v += 8
+                v >>= 4
+                v += values.ravel()[index]
+                kept = np.where(inside, weight, 0)
+                v *= kept
+                total += v.sum(axis=2, dtype=np.int64)
+                overflow += weighted - int(np.count_nonzero(kept if all_live else kept[live]))
 
             # Output rounding and saturation
             peak = max(peak, int(np.abs(total[live]).max()))
