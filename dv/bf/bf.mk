@@ -67,9 +67,14 @@ $(BUILD)/filelists/bf_top.f: FORCE
 #
 # The reduced model serves every functional case, and a coverage build of it the coverage run.
 # The full model runs only the cases of the full size and is built once for all of them. Its 128
-# lanes give some 100 MB of C++ and the reduced model's 16 lanes some 18 MB, in functions so large
+# lanes give some 215 MB of C++ and the reduced model's 16 lanes some 18 MB, in functions so large
 # that the default -Os takes far longer than the runs save. So every model of the top is split into
 # small functions and compiled at -O1, with its run-once code at -O0.
+#
+# The lanes are one module, but Verilator still writes most of a lane's logic once per instance,
+# because it reads the lane's inputs straight from the signals that drive them. That is why the full
+# model is so large, and a profile of a full-size run found 88 % of the time in lane code spread over
+# some 3,500 functions. When every lane was its own parameter variant the full model was 560 MB.
 BF_VL_SPLIT := --output-split-cfuncs 800
 BF_VL_MAKE := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 BF_VL_SIZES := $(addprefix -G,$(BF_SIZES))
