@@ -67,9 +67,14 @@ $(BUILD)/filelists/bf_top.f: FORCE
 #
 # The reduced model serves every functional case, built with coverage unless TEST_COVERAGE is
 # empty. The full model runs only the cases of the full size and is built once for all of them. Its 128
-# lanes give some 100 MB of C++ and the reduced model's 16 lanes some 18 MB, in functions so large
+# lanes give some 215 MB of C++ and the reduced model's 16 lanes some 18 MB, in functions so large
 # that the default -Os takes far longer than the runs save. So every model of the top is split into
 # small functions and compiled at -O1, with its run-once code at -O0.
+#
+# The lanes are one module, but Verilator still writes most of a lane's logic once per instance,
+# because it reads the lane's inputs straight from the signals that drive them. That is why the full
+# model is so large, and a profile of a full-size run found 88 % of the time in lane code spread over
+# some 3,500 functions. When every lane was its own parameter variant the full model was 560 MB.
 BF_VL_SPLIT := --output-split-cfuncs 800
 BF_VL_MAKE := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 BF_VL_SIZES := $(addprefix -G,$(BF_SIZES))
@@ -84,7 +89,16 @@ BF_FULL_VL_FLAGS = $(VL_FLAGS) --threads $(BF_FULL_THREADS) $(BF_VL_SPLIT)
 $(BUILD)/verilator/bf/top/model.status: $(BUILD)/filelists/bf_top.f $(BF_TB_DEPS)
 	@$(call vl_model,$(BF_VL_FLAGS),$<,tb_bf_top,$(BF_VL_MAKE))
 
-$(BUILD)/verilator/bf/full/model.status: $(BUILD)/filelists/bf_top.f $(BF_TB_DEPS)
+# The full model's file list is written when make reads this file, not by a forced rule. A forced
+# prerequisite runs first and make goes on to start other models meanwhile, which left the longest
+# build waiting behind up to ten shorter ones under make -j. Each make writes its own temporary
+# file because CI reads this file in several makes at once.
+BF_FULL_LIST := $(BUILD)/filelists/bf_full.f
+$(shell mkdir -p $(dir $(BF_FULL_LIST)) && tmp=$(BF_FULL_LIST).$$$$ && \
+  printf '%s\n' '-f $(BF_RTL_F)' $(BF_CHECKERS) '-f $(BF_TB_F)' > $$tmp && \
+  if cmp -s $$tmp $(BF_FULL_LIST); then rm $$tmp; else mv $$tmp $(BF_FULL_LIST); fi)
+
+$(BUILD)/verilator/bf/full/model.status: $(BF_FULL_LIST) $(BF_TB_DEPS)
 	@$(call vl_model,$(BF_FULL_VL_FLAGS),$<,tb_bf_top,$(BF_VL_MAKE))
 
 $(BUILD)/coverage/bf/top/model.status: $(BUILD)/filelists/bf_top.f $(BF_TB_DEPS)
