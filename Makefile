@@ -132,7 +132,7 @@ help:
 	@echo "bf-synth-check  the same at 16 elements beside a flat synthesis"
 	@echo "bf-mutants  beamformer mutant runs of the units in BF_UNITS=\"...\""
 	@echo "bf-test   the beamformer's unit tests and cases only"
-	@echo "ci-times  the targets of CI_TARGETS=\"...\" side by side, with each one's wall time"
+	@echo "ci-times  the targets of CI_TARGETS=\"...\" under one job server, with the time each one is done"
 	@echo "pnr       layout of the tracker (reduced top, pst_norm, pst_peak) and of the beamformer's units at"
 	@echo "          both corners, with their equivalence and gate-level checks"
 
@@ -595,39 +595,34 @@ $(GATE_DIR)/%-reset.result: $(NETLIST_BUILD)/$(GATE_DESIGN)/%.v $(GATE_DEPS)
 
 # CI
 
-# The targets run side by side under one job server, so the cores are shared and never
-# oversubscribed, and each one's output is kept apart and printed when it ends. A target's recipe
-# records its exit code, wall time and the CPU time of everything it ran, and ci-times fails
-# afterwards for any target that failed, so that make -k still runs the rest.
+# Every target's jobs share one job server in one make, so the cores are never oversubscribed and
+# no target's jobs wait for a slot that another target holds. make walks the goals in order, so
+# test's long chains (the full-size models and their cases) start first. A target leaves a mark
+# with the seconds from the start when it is done, and ci-report prints them afterwards. A target
+# that failed leaves no mark, and make -k still runs the rest.
 CI_TARGETS ?= test coverage formal lint elab
 CI_DIR := $(BUILD)/ci
 
-ci-times: $(CI_TARGETS:%=ci-%)
-	@failed=0; \
-	printf '%-12s %8s %8s  %s\n' target "wall s" "CPU s" result; \
-	for t in $(CI_TARGETS); do \
-	  if read -r name code wall cpu < $(CI_DIR)/$$t.time; then :; else code=missing wall=- cpu=-; fi; \
-	  if [ "$$code" = 0 ]; then verdict=passed; else verdict="failed ($$code)"; failed=1; fi; \
-	  printf '%-12s %8s %8s  %s\n' $$t $$wall $$cpu "$$verdict"; \
-	done; \
-	$(if $(filter test,$(CI_TARGETS)),$(if $(filter coverage,$(CI_TARGETS)), \
-	  echo "The CPU time of test includes the Verilator runs whose data coverage merges";)) \
-	[ $$failed -eq 0 ]
-
-$(CI_TARGETS:%=ci-%): ci-%:
+ci-times:
+	@rm -rf $(CI_DIR)
 	@mkdir -p $(CI_DIR)
-	@rm -f $(CI_DIR)/$*.time
-	@code=0; TIMEFORMAT='%R %U %S'; \
-	{ time $(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; } 2> $(CI_DIR)/$*.rusage || code=$$?; \
-	read -r wall user system < <(tail -n 1 $(CI_DIR)/$*.rusage); \
-	echo "$* $$code $${wall%.*} $$(awk -v u=$$user -v s=$$system 'BEGIN { printf "%d", u + s }')" > $(CI_DIR)/$*.time; \
-	cat $(CI_DIR)/$*.log
+	@date +%s > $(CI_DIR)/start
+	@code=0; $(MAKE) --no-print-directory -k ci-marks || code=$$?; \
+	$(MAKE) --no-print-directory ci-report; exit $$code
 
-# make coverage takes make test's results, so beside it coverage starts when test has ended and
-# only merges their data. Two makes would otherwise run the same tests into the same files.
-ifneq ($(filter test,$(CI_TARGETS)),)
-ci-coverage: | ci-test
-endif
+ci-marks: $(CI_TARGETS:%=$(CI_DIR)/%.done)
+
+$(CI_TARGETS:%=$(CI_DIR)/%.done): $(CI_DIR)/%.done: %
+	@echo $$(( $$(date +%s) - $$(cat $(CI_DIR)/start) )) > $@
+
+ci-report:
+	@failed=0; \
+	printf '%-12s %12s  %s\n' target "done after" result; \
+	for t in $(CI_TARGETS); do \
+	  if [ -f $(CI_DIR)/$$t.done ]; then printf '%-12s %10s s  passed\n' $$t $$(cat $(CI_DIR)/$$t.done); \
+	  else printf '%-12s %12s  failed\n' $$t -; failed=1; fi; \
+	done; \
+	[ $$failed -eq 0 ]
 
 # Beamformer layout
 
@@ -655,4 +650,4 @@ clean:
 FORCE:
 
 .PHONY: all help lint elab test model-test coverage formal synth bf-synth bf-synth-check $(PHONY_PNR) mutants mutants-draw \
-  bf-mutants bf-mutants-draw ci-times $(CI_TARGETS:%=ci-%) clean FORCE
+  bf-mutants bf-mutants-draw ci-times ci-marks ci-report clean FORCE
