@@ -39,7 +39,7 @@ synthesize
 report_results > $out_dir/results.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_checks -path_count 10 -digits 1 > $out_dir/paths.rpt
-report_checks -path_count 10 -format end -digits 1 > $out_dir/endpoints.rpt
+report_checks -path_count 20 -format end -digits 1 > $out_dir/endpoints.rpt
 report_memories > $out_dir/memories.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
 write_netlist $out_dir/$top.v
@@ -159,7 +159,7 @@ dict for {unit figures} $units {
 puts $summary [format "%-20s %9s %9d %12.1f" total "" {*}$total]
 
 puts $summary ""
-puts $summary "ten worst endpoints, each with its worst path"
+puts $summary "twenty worst endpoints, each with its worst path"
 foreach line [read_lines $out_dir/endpoints.rpt] {
   if {[regexp {^Endpoint (\S+), slack (\S+), from (\S+)} $line -> end slack start]} {
     puts $summary [format "%9s ps  %s -> %s" $slack $start $end]
