@@ -5,7 +5,8 @@
 // lines resident, the plan is offered that point. The offer is taken in the beat's first cycle if
 // the array's ready is high there, array 0 first, and one point is dispatched per beat at most.
 // Array 0 reads in cycle 0 before the offer is decided, so those reads are speculative and the load
-// pipeline drops them when the point was not taken.
+// pipeline drops them when the point was not taken. The read slot of each cycle is decoded from the
+// beat counter a cycle ahead and registered, so the read enables see only the plan and the mask.
 module pst_band_dispatch
   import pst_pkg::LINES_W,
     pst_pkg::SAMPLES_W,
@@ -136,6 +137,23 @@ module pst_band_dispatch
     return !line[LINE_W-1] && (line < LINE_W'(lines));
   endfunction
 
+  // RAMs read by the rows of a plan whose first search line is first_line, held in first_ram
+  function automatic logic [SEARCH_RAMS-1:0] search_mask(input logic [SRAM_W-1:0] first_ram,
+                                                         input logic [LINE_W-1:0] first_line,
+                                                         input logic [LINES_W-1:0] lines);
+    logic [SEARCH_RAMS-1:0] mask;
+    mask = '0;
+    for (int row = 0; row < ARRAY_ROWS; row++) begin
+      for (int ram = 0; ram < SEARCH_RAMS; ram++) begin
+        if (line_inside(first_line + LINE_W'(row), lines)
+            && (search_ram_add(first_ram, (SRAM_W + 1)'(row)) == SRAM_W'(ram))) begin
+          mask[ram] = 1'b1;
+        end
+      end
+    end
+    return mask;
+  endfunction
+
   function automatic logic word_inside(input logic [WORD_W-1:0] word,
                                        input logic [SAMPLES_W-1:0] samples);
     return !word[WORD_W-1] && (word < WORD_W'(samples >> 3));
@@ -161,6 +179,43 @@ module pst_band_dispatch
   end
 
   assign band_corr_beat = beat_q;
+
+  // Read slot decode, one cycle ahead
+  typedef struct packed {
+    logic                    seg;
+    logic                    array;
+    logic [SEG_INDEX_W-1:0]  seg_index;
+    logic                    seg_first;
+    logic                    kern;
+    logic [KERN_INDEX_W-1:0] kern_index;
+  } slot_t;
+
+  function automatic slot_t slot_decode(input logic [CYCLE_W-1:0] cycle);
+    slot_t              slot;
+    logic [CYCLE_W-1:0] offset;
+    slot.seg        = (cycle < CYCLE_W'(2 * SEG_WORDS));
+    slot.array      = (cycle >= CYCLE_W'(SEG_WORDS));
+    offset          = slot.array ? cycle - CYCLE_W'(SEG_WORDS) : cycle;
+    slot.seg_index  = SEG_INDEX_W'(offset);
+    slot.seg_first  = (offset == '0);
+    slot.kern       = slot.seg && (offset < CYCLE_W'(KERN_WORDS));
+    slot.kern_index = KERN_INDEX_W'(offset);
+    return slot;
+  endfunction
+
+  logic [CYCLE_W-1:0] cycle_ahead;
+  slot_t              slot_q;
+
+  assign cycle_ahead = (cycle_next == CYCLE_W'(BEAT - 1)) ? '0 : cycle_next + 1'b1;
+
+  // The reset value is the slot of cycle 0, the first cycle_next after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q <= slot_decode('0);
+    end else begin
+      slot_q <= slot_decode(cycle_ahead);
+    end
+  end
 
   // Grid of the job
   logic [GRID_X_W-1:0] grid_x_last;
@@ -279,6 +334,8 @@ module pst_band_dispatch
   logic  [ ARRAY_ROWS-1:0][SRAM_W-1:0] row_ram_d    [ARRAYS];
   logic  [SEARCH_RAMS-1:0]             search_mask_q[ARRAYS];
   logic  [SEARCH_RAMS-1:0]             search_mask_d[ARRAYS];
+  logic  [SEARCH_RAMS-1:0]             continue_mask[ARRAYS];
+  logic  [SEARCH_RAMS-1:0]             next_mask;
   logic                                ref_ok_q     [ARRAYS];
   logic                                ref_ok_d     [ARRAYS];
   logic  [     ARRAYS-1:0]             active_q;
@@ -289,6 +346,10 @@ module pst_band_dispatch
   logic  [     ARRAYS-1:0]             offer_q;
   logic  [     ARRAYS-1:0]             offer_d;
   logic  [     ARRAYS-1:0]             offer_en;
+
+  // The read mask is formed for both plans and chosen last, because continue_d selects every bit
+  // of the plan and its buffer tree would otherwise sit in front of the mask decode.
+  assign next_mask = search_mask(next_plan.search_ram, next_plan.search_line, band_dispatch_lines);
 
   assign take[0] = beat_q && offer_q[0] && corr_band_ready[0] && band_dispatch_run;
   assign take[1] = beat_q && offer_q[1] && corr_band_ready[1] && band_dispatch_run && !take[0];
@@ -316,14 +377,10 @@ module pst_band_dispatch
         row_ram_d[array][row] = search_ram_add(plan_d[array].search_ram, (SRAM_W + 1)'(row));
       end
 
-      for (int ram = 0; ram < SEARCH_RAMS; ram++) begin
-        search_mask_d[array][ram] = 1'b0;
-        for (int row = 0; row < ARRAY_ROWS; row++) begin
-          if (row_ok_d[array][row] && (row_ram_d[array][row] == SRAM_W'(ram))) begin
-            search_mask_d[array][ram] = 1'b1;
-          end
-        end
-      end
+      continue_mask[array] = search_mask(
+          search_ram_add(plan_q[array].search_ram, (SRAM_W + 1)'(1)),
+          plan_q[array].search_line + 1'b1, band_dispatch_lines);
+      search_mask_d[array] = continue_d[array] ? continue_mask[array] : next_mask;
 
       ref_ok_d[array] = line_inside(plan_d[array].ref_line, band_dispatch_lines);
     end
@@ -409,34 +466,26 @@ module pst_band_dispatch
   assign dispatch_window_oldest_y = oldest_y_q;
 
   // Read slots of the next cycle
-  logic                    seg_slot;
   logic                    seg_array;
   logic [ SEG_INDEX_W-1:0] seg_index;
   logic                    seg_go;
   logic [      WORD_W-1:0] seg_word;
   logic                    seg_word_ok;
-  logic                    kern_slot;
   logic                    kern_array;
   logic [KERN_INDEX_W-1:0] kern_index;
   logic                    kern_go;
   logic [      WORD_W-1:0] kern_word;
   logic                    kern_word_ok;
-  logic [     CYCLE_W-1:0] slot_cycle;
 
-  always_comb begin
-    seg_slot   = (cycle_next < CYCLE_W'(2 * SEG_WORDS));
-    seg_array  = (cycle_next >= CYCLE_W'(SEG_WORDS));
-    slot_cycle = seg_array ? cycle_next - CYCLE_W'(SEG_WORDS) : cycle_next;
-    seg_index  = SEG_INDEX_W'(slot_cycle);
-    kern_array = seg_array;
-    kern_slot  = seg_slot && (slot_cycle < CYCLE_W'(KERN_WORDS));
-    kern_index = KERN_INDEX_W'(slot_cycle);
-  end
+  assign seg_array  = slot_q.array;
+  assign seg_index  = slot_q.seg_index;
+  assign kern_array = slot_q.array;
+  assign kern_index = slot_q.kern_index;
 
-  assign seg_go = seg_slot && active_q[seg_array];
+  assign seg_go = slot_q.seg && active_q[seg_array];
   assign seg_word = plan_q[seg_array].seg_word + WORD_W'(seg_index);
   assign seg_word_ok = word_inside(seg_word, band_dispatch_samples);
-  assign kern_go = kern_slot && active_q[kern_array];
+  assign kern_go = slot_q.kern && active_q[kern_array];
   assign kern_word = plan_q[kern_array].kern_word + WORD_W'(kern_index);
   assign kern_word_ok = word_inside(kern_word, band_dispatch_samples) && ref_ok_q[kern_array];
 
@@ -454,7 +503,7 @@ module pst_band_dispatch
         dispatch_load_rram_read_s0[plan_q[kern_array].ref_ram] <= 1'b1;
       end
       dispatch_load_seg_valid_s0  <= seg_go;
-      dispatch_load_line_valid_s0 <= seg_go && (seg_index == '0);
+      dispatch_load_line_valid_s0 <= seg_go && slot_q.seg_first;
       dispatch_load_kern_valid_s0 <= kern_go;
     end
   end

@@ -519,6 +519,8 @@ module formal_band
   begin : g_invariants
     logic [ARRAYS-1:0] final_active;
     int                cycle;
+    int                slot_cycle;
+    int                slot_offset;
     int                oldest_y;
     int                next_y;
     int                resident      [     2];
@@ -535,6 +537,8 @@ module formal_band
 
     assign final_active = u_band.u_dispatch.active_q & ~u_band.u_dispatch.offer_q;
     assign cycle = int'(u_band.u_dispatch.cycle_q);
+    assign slot_cycle = (cycle == BEAT - 1) ? 0 : cycle + 1;
+    assign slot_offset = (slot_cycle >= int'(SEG_WORDS)) ? slot_cycle - int'(SEG_WORDS) : slot_cycle;
     assign oldest_y = int'(u_band.u_dispatch.oldest_y_q);
     assign next_y = 2 * int'(u_band.u_dispatch.next_j_q);
     assign resident[0] = int'(u_band.u_ref_window.resident_q);
@@ -577,8 +581,15 @@ module formal_band
 
     always_ff @(posedge clk) begin
       if (!init_q) begin
-        // Beat counter
+        // Beat counter and the read slot decoded from it
         `BAND_FACT(cycle < BEAT);
+        `BAND_FACT(u_band.u_dispatch.slot_q.seg == (slot_cycle < 2 * int'(SEG_WORDS)));
+        `BAND_FACT(u_band.u_dispatch.slot_q.array == (slot_cycle >= int'(SEG_WORDS)));
+        `BAND_FACT(u_band.u_dispatch.slot_q.seg_index == SEG_INDEX_W'(slot_offset));
+        `BAND_FACT(u_band.u_dispatch.slot_q.seg_first == (slot_offset == 0));
+        `BAND_FACT(u_band.u_dispatch.slot_q.kern
+                == (slot_cycle < 2 * int'(SEG_WORDS) && slot_offset < int'(KERN_WORDS)));
+        `BAND_FACT(u_band.u_dispatch.slot_q.kern_index == KERN_INDEX_W'(slot_offset));
         `BAND_FACT(u_band.u_dispatch.oldest_y_q == oldest_past_q);
         `BAND_FACT(u_band.u_dispatch.beat_q == (cycle == 0));
         if (beat_seen_q) begin
