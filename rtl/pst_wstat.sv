@@ -65,8 +65,18 @@ module pst_wstat
   localparam int unsigned SEG_STAGES = LEVELS + 4;
   localparam int unsigned PREFIX_STAGE = LEVELS + 2;
   localparam int unsigned DELAYED_STAGE = LEVELS + 3;
-  localparam int unsigned KERN_STAGE = LEVELS + 1;
+  localparam int unsigned KERN_STAGE = LEVELS + 2;
   localparam int unsigned POS_W = KERN_INDEX_W + LEVELS + 1;
+  localparam int unsigned HALF_W = SAMPLE_W / 2;
+  localparam int unsigned HIGH_SQUARE_W = 2 * (SAMPLE_W - HALF_W) - 1;
+  localparam int unsigned CROSS_TERM_W = SAMPLE_W;
+  localparam int unsigned LOW_SQUARE_W = 2 * HALF_W;
+
+  typedef struct packed {
+    logic [HIGH_SQUARE_W-1:0] high_square;
+    logic [CROSS_TERM_W-1:0]  cross_term;
+    logic [LOW_SQUARE_W-1:0]  low_square;
+  } partial_t;
 
   // Line flags of the words in flight
   logic load_first_q;
@@ -96,6 +106,8 @@ module pst_wstat
   // Kernel pipeline
   logic [WORD_SAMPLES-1:0] kern_lane_mask;
   logic [WORD_SAMPLES-1:0][SAMPLE_W-1:0] kern_sample_q;
+  logic [WORD_SAMPLES-1:0][SAMPLE_W-1:0] kern_partial_sample_q;
+  partial_t [WORD_SAMPLES-1:0] kern_partial_q;
   logic [KERN_STAGE:0] kern_valid_q;
   logic [KERN_STAGE:0][KERN_INDEX_W-1:0] kern_word_q;
   logic [KERN_STAGE:0] kern_first_q;
@@ -243,11 +255,22 @@ module pst_wstat
     end
   end
 
-  // Kernel samples, registered before the square as in the rows
+  // Kernel samples, registered before the partial products of their squares
   always_ff @(posedge clk) begin
     if (band_corr_kern_valid) begin
       for (int lane = 0; lane < WORD_SAMPLES; lane++) begin
         kern_sample_q[lane] <= kern_lane_mask[lane] ? band_corr_kern_word[16*lane+:SAMPLE_W] : '0;
+      end
+    end
+  end
+
+  // The kernel takes one stage more than the rows for its squares. It still finishes before the
+  // segment, which has two more stages after its tree.
+  always_ff @(posedge clk) begin
+    if (kern_valid_q[0]) begin
+      for (int lane = 0; lane < WORD_SAMPLES; lane++) begin
+        kern_partial_sample_q[lane] <= kern_sample_q[lane];
+        kern_partial_q[lane] <= square_partials(kern_sample_q[lane]);
       end
     end
   end
@@ -263,10 +286,10 @@ module pst_wstat
 
     if (level == 0) begin : g_square
       always_ff @(posedge clk) begin
-        if (kern_valid_q[0]) begin
+        if (kern_valid_q[1]) begin
           for (int lane = 0; lane < WORD_SAMPLES; lane++) begin
-            sum_q[lane] <= kern_sample_q[lane];
-            square_q[lane] <= kernel_square_parts(kern_sample_q[lane]);
+            sum_q[lane] <= kern_partial_sample_q[lane];
+            square_q[lane] <= kernel_square_parts(kern_partial_q[lane]);
           end
         end
       end
@@ -278,7 +301,7 @@ module pst_wstat
       assign lower_square = g_kern_level[level-1].square_q;
 
       always_ff @(posedge clk) begin
-        if (kern_valid_q[level]) begin
+        if (kern_valid_q[level+1]) begin
           for (int lane = 0; lane < LANES; lane++) begin
             sum_q[lane] <= LEVEL_SUM_W'($signed(
                 lower_sum[2*lane]
@@ -370,11 +393,32 @@ module pst_wstat
     wstat_norm_beat.skk = buffer_kern_square_q;
   end
 
-  // Kernel squares travel as a low and a high part, as in the rows
-  function automatic logic [PARTS-1:0][PART_W-1:0] kernel_square_parts(
-      input logic signed [SAMPLE_W-1:0] sample);
-    logic signed [SQUARE_W-1:0] product;
-    product = sample * sample;
+  // Kernel squares are split into partial products and travel as a low and a high part, as in
+  // the rows
+  function automatic partial_t square_partials(input logic [SAMPLE_W-1:0] sample);
+    logic signed [SAMPLE_W-HALF_W-1:0] high;
+    logic [HALF_W-1:0] low;
+    // The square of the signed high half is at most 2^10, so its top bit is never set
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [HIGH_SQUARE_W:0] high_square;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic signed [CROSS_TERM_W-1:0] cross_term;
+    partial_t partial;
+    high = sample[SAMPLE_W-1:HALF_W];
+    low = sample[HALF_W-1:0];
+    high_square = high * high;
+    cross_term = high * $signed({1'b0, low});
+    partial.high_square = HIGH_SQUARE_W'(high_square);
+    partial.cross_term = cross_term;
+    partial.low_square = low * low;
+    return partial;
+  endfunction
+
+  function automatic logic [PARTS-1:0][PART_W-1:0] kernel_square_parts(input partial_t partial);
+    logic [SQUARE_W-1:0] product;
+    product = (SQUARE_W'(partial.high_square) << (2 * HALF_W))
+        + (SQUARE_W'($signed(partial.cross_term)) << (HALF_W + 1))
+        + SQUARE_W'(partial.low_square);
     return {PART_W'(product[SQUARE_W-1:SQUARE_SPLIT]), PART_W'(product[SQUARE_SPLIT-1:0])};
   endfunction
 

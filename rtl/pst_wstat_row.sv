@@ -1,8 +1,8 @@
 // Window statistics row: running sums of one row's segment and the per-candidate accumulators
 //
-// As the segment words of a line arrive, the row registers them, then forms prefix sums of the
-// samples and of their squares, eight positions a word, in a log-depth tree followed by a running
-// carry. The sum over a candidate window is the prefix at its end minus the prefix just before its
+// As the segment words of a line arrive, the row registers their samples with the partial
+// products of their squares, adds those into the squares, then forms prefix sums of the samples
+// and of their squares, eight positions a word, in a log-depth tree followed by a running carry. The sum over a candidate window is the prefix at its end minus the prefix just before its
 // start, so each accumulator subtracts one prefix and later adds another. The accumulators wrap
 // modulo their width, which leaves the final sums exact.
 module pst_wstat_row
@@ -39,29 +39,73 @@ module pst_wstat_row
   localparam int unsigned SQUARE_W = 2 * SAMPLE_W - 1;
   localparam int unsigned PART_W = SQUARE_W - SQUARE_SPLIT;
 
+  localparam int unsigned HALF_W = SAMPLE_W / 2;
+  localparam int unsigned HIGH_SQUARE_W = 2 * (SAMPLE_W - HALF_W) - 1;
+  localparam int unsigned CROSS_TERM_W = SAMPLE_W;
+  localparam int unsigned LOW_SQUARE_W = 2 * HALF_W;
+
+  typedef struct packed {
+    logic [HIGH_SQUARE_W-1:0] high_square;
+    logic [CROSS_TERM_W-1:0]  cross_term;
+    logic [LOW_SQUARE_W-1:0]  low_square;
+  } partial_t;
+
   logic [WORD_SAMPLES-1:0][SAMPLE_W-1:0] sample_q;
+  partial_t [WORD_SAMPLES-1:0] partial_q;
   logic [WORD_SAMPLES-1:0][SUM_W-1:0] prefix_sum_q;
   logic [WORD_SAMPLES-1:0][PARTS-1:0][PART_SUM_W-1:0] prefix_square_q;
   logic [WORD_SAMPLES-1:0][SUM_W-1:0] delayed_sum_q;
   logic [WORD_SAMPLES-1:0][PARTS-1:0][PART_SUM_W-1:0] delayed_square_q;
 
+  // A 12-bit square in one stage missed the clock, so the square is split at the middle of the
+  // sample into three partial products, registered, and summed in the next stage. The high half
+  // is signed and the low half is not, so the cross term is signed.
+  function automatic partial_t square_partials(input logic [SAMPLE_W-1:0] sample);
+    logic signed [SAMPLE_W-HALF_W-1:0] high;
+    logic [HALF_W-1:0] low;
+    // The square of the signed high half is at most 2^10, so its top bit is never set
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [HIGH_SQUARE_W:0] high_square;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic signed [CROSS_TERM_W-1:0] cross_term;
+    partial_t partial;
+    high = sample[SAMPLE_W-1:HALF_W];
+    low = sample[HALF_W-1:0];
+    high_square = high * high;
+    cross_term = high * $signed({1'b0, low});
+    partial.high_square = HIGH_SQUARE_W'(high_square);
+    partial.cross_term = cross_term;
+    partial.low_square = low * low;
+    return partial;
+  endfunction
+
   // A square goes on as its low SQUARE_SPLIT bits and the rest, each summed on its own, so the
   // square adders are no longer than those of the sums. The parts are joined when the point is
   // handed to the drain buffer.
-  function automatic logic [PARTS-1:0][PART_W-1:0] square_parts(
-      input logic signed [SAMPLE_W-1:0] sample);
-    logic signed [SQUARE_W-1:0] product;
-    product = sample * sample;
+  function automatic logic [PARTS-1:0][PART_W-1:0] square_parts(input partial_t partial);
+    logic [SQUARE_W-1:0] product;
+    product = (SQUARE_W'(partial.high_square) << (2 * HALF_W))
+        + (SQUARE_W'($signed(partial.cross_term)) << (HALF_W + 1))
+        + SQUARE_W'(partial.low_square);
     return {PART_W'(product[SQUARE_W-1:SQUARE_SPLIT]), PART_W'(product[SQUARE_SPLIT-1:0])};
   endfunction
 
-  // Samples are registered before the square, because the band's word registers also drive the
-  // other array and both corr units. The line is not used before the next beat.
+  // Samples
   always_ff @(posedge clk) begin
     if (band_corr_seg_valid) begin
       for (int lane = 0; lane < WORD_SAMPLES; lane++) begin
         sample_q[lane] <= band_corr_seg_word[16*lane+:SAMPLE_W];
       end
+    end
+  end
+
+  // Partial products of the squares
+  // The band's word registers also drive the other array and both corr units, so only the 6-bit
+  // partial products follow them. These registers load in every cycle, because level 0 reads them
+  // only in the cycle after a valid word, and an enable would put the valid's fan-out in front.
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < WORD_SAMPLES; lane++) begin
+      partial_q[lane] <= square_partials(band_corr_seg_word[16*lane+:SAMPLE_W]);
     end
   end
 
@@ -78,7 +122,7 @@ module pst_wstat_row
         if (wstat_row_stage_valid[0]) begin
           for (int lane = 0; lane < WORD_SAMPLES; lane++) begin
             sum_q[lane] <= sample_q[lane];
-            square_q[lane] <= square_parts(sample_q[lane]);
+            square_q[lane] <= square_parts(partial_q[lane]);
           end
         end
       end
