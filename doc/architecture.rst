@@ -67,7 +67,9 @@ owns cycles 0 to 7 of every search RAM and cycles 0 to 3 of every reference RAM,
 to 15 and 8 to 11. Row b at kernel line l reads search line y + b + l - 2, so the seven rows of one
 array always read seven different RAMs and a single-port RAM per line is enough. A rotation
 crossbar steers the RAM outputs to the rows, and every stage from the RAM to the array is
-registered. The last word reaches array 1 in cycle 19, well before the beat ends.
+registered. The last word reaches array 1 in cycle 19, well before the beat ends. The slot of the
+next cycle is decoded from the beat counter one cycle ahead and registered, so the read enables
+are formed from that register, the plan and the read mask alone.
 
 The band buffer
 ---------------
@@ -100,7 +102,9 @@ so no RAM could hold it. When the drain buffer is still busy as a point ends, th
 their sums and the band sends that array nothing until they are free.
 
 ``pst_wstat`` watches the same loads and forms, per row and beat, the 31 sliding window sums and
-sums of squares, and the kernel sum and sum of squares. It accumulates them over the five lines
+sums of squares, and the kernel sum and sum of squares. It registers each sample with the three
+partial products of its square (from the sample's 6-bit halves) and adds them in the next stage,
+so the unit's latency is the same as with a whole square. It accumulates them over the five lines
 and drains in lockstep with its array, so the norm lanes see Sks, Ss and Sss of one candidate in
 the same cycle.
 
@@ -114,8 +118,11 @@ normalize the product of the energies by an even shift, so a power-of-two scaled
 exactly the same lane value, take the inverse square root from a 1,536-entry table with one
 Newton step, and multiply by the normalized numerator. Each product is reduced to two carry-save
 rows in one stage (``pst_product``), the rows are added in chunks of 18 bits in the next, and the
-chunks are joined in the stage after, so no stage holds a carry chain longer than a chunk. A
-candidate takes 22 cycles (``NORM_LATENCY``) through a lane. The lane value is the block's NCC.
+chunks are joined in the stage after, so no stage holds a carry chain longer than a chunk. The
+table is read in two stages (every group's entry, then the group), and the Newton product's tree
+is split over two stages, so a candidate takes 24 cycles (``NORM_LATENCY``) through a lane. The
+drain loop of an array (lanes, peak unit and two cycles of handshake) is then 122 cycles, two more
+than a point, so the norm lanes now pace an array that has its next point ready. The lane value is the block's NCC.
 The argmax, the tie rule, the threshold and the fit all use it, so the reference model reproduces
 the records bit for bit.
 

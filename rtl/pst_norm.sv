@@ -1,7 +1,7 @@
 // Normalization unit: four NCC lanes and the shared kernel energy
 //
 // Each drain beat carries four candidates, which the lanes turn into lane values with a fixed
-// latency of 22 cycles and no stall. Ek is formed once per beat in its own five-stage pipe and
+// latency of 24 cycles and no stall. Ek is formed once per beat in its own five-stage pipe and
 // meets the lanes at their energy product. A small control pipe carries the beat's framing and
 // point descriptor alongside, and the corr handshake is held off while any beat is in flight.
 module pst_norm
@@ -39,8 +39,8 @@ module pst_norm
   logic                                         ek_zero_s        [EK_STAGE:NORM_LATENCY];
   logic          [    ENERGY_W-1:0]             ek_mantissa_s5;
   logic          [             5:0]             ek_shift_s5;
-  logic          [  NORM_LANES-1:0][LANE_W-1:0] lane_value_s22;
-  logic          [  NORM_LANES-1:0]             lane_es_zero_s22;
+  logic          [  NORM_LANES-1:0][LANE_W-1:0] lane_value_s24;
+  logic          [  NORM_LANES-1:0]             lane_es_zero_s24;
   logic                                         busy_next;
   logic                                         ready_q;
   logic                                         idle_q;
@@ -115,8 +115,8 @@ module pst_norm
         .norm_lane_ek_mantissa_s5(ek_mantissa_s5),
         .norm_lane_ek_shift_s5   (ek_shift_s5),
         .norm_lane_ek_zero_s5    (ek_zero_s[EK_STAGE]),
-        .lane_norm_value_s22     (lane_value_s22[lane]),
-        .lane_norm_es_zero_s22   (lane_es_zero_s22[lane])
+        .lane_norm_value_s24     (lane_value_s24[lane]),
+        .lane_norm_es_zero_s24   (lane_es_zero_s24[lane])
     );
   end
 
@@ -128,8 +128,8 @@ module pst_norm
     norm_peak_beat.first   = control_s[NORM_LATENCY].first;
     norm_peak_beat.last    = control_s[NORM_LATENCY].last;
     norm_peak_beat.valid   = control_s[NORM_LATENCY].valid;
-    norm_peak_beat.lane    = lane_value_s22;
-    norm_peak_beat.es_zero = lane_es_zero_s22;
+    norm_peak_beat.lane    = lane_value_s24;
+    norm_peak_beat.es_zero = lane_es_zero_s24;
     norm_peak_beat.ek_zero = ek_zero_s[NORM_LATENCY];
     norm_peak_beat.point   = control_s[NORM_LATENCY].point;
   end

@@ -4,7 +4,8 @@
 // bit away from the even normalization. A table seed and one Newton step give the inverse square
 // root, which then scales the left-justified numerator. Each product is reduced to two carry-save
 // rows in its stage, pst_norm_sum adds the rows in chunks in the next, and the chunks are joined in
-// the stage after that, so a candidate leaves 22 cycles after it entered.
+// the stage after that. The table read and the Newton product take two stages each, so a
+// candidate leaves 24 cycles after it entered.
 module pst_norm_lane
   import pst_pkg::SKS_W, pst_pkg::SUM_W, pst_pkg::SQUARE_SUM_W, pst_pkg::NUM_W, pst_pkg::ENERGY_W,
       pst_pkg::LANE_W, pst_pkg::LANE_FRAC, pst_pkg::RSQRT_W, pst_pkg::RSQRT_INDEX_W,
@@ -21,11 +22,11 @@ module pst_norm_lane
     input  logic        [    ENERGY_W-1:0] norm_lane_ek_mantissa_s5,
     input  logic        [             5:0] norm_lane_ek_shift_s5,
     input  logic                           norm_lane_ek_zero_s5,
-    output logic signed [      LANE_W-1:0] lane_norm_value_s22,
-    output logic                           lane_norm_es_zero_s22
+    output logic signed [      LANE_W-1:0] lane_norm_value_s24,
+    output logic                           lane_norm_es_zero_s24
 );
 
-  localparam int unsigned STAGES = 22;
+  localparam int unsigned STAGES = 24;
   localparam int unsigned MAGNITUDE_W = NUM_W - 1;
   localparam int unsigned ENERGY_PRODUCT_W = 2 * ENERGY_W;
   localparam int unsigned SPLIT = 39;
@@ -73,16 +74,16 @@ module pst_norm_lane
   endfunction
 
   // Ride-along fields, indexed by stage
-  logic                                      negative_s       [ 6:21];
-  logic                                      zero_s           [ 6:21];
-  logic                                      es_zero_s        [ 5:21];
-  logic        [SCALE_W-1:0]                 numerator_s      [ 7:18];
+  logic                                      negative_s       [ 6:23];
+  logic                                      zero_s           [ 6:23];
+  logic                                      es_zero_s        [ 5:23];
+  logic        [SCALE_W-1:0]                 numerator_s      [ 7:20];
   logic        [        5:0]                 numerator_shift_s[  6:8];
   logic        [        6:0]                 energy_shift_s   [  6:8];
-  logic        [       31:0]                 scaled_s         [ 8:12];
-  logic        [        5:0]                 shift_s          [ 9:20];
-  logic        [RSQRT_W-1:0]                 seed_s           [ 9:15];
-  logic        [        1:0][SEED_ROW_W-1:0] seed_row_s       [10:12];
+  logic        [       31:0]                 scaled_s         [ 8:13];
+  logic        [        5:0]                 shift_s          [ 9:22];
+  logic        [RSQRT_W-1:0]                 seed_s           [10:17];
+  logic        [        1:0][SEED_ROW_W-1:0] seed_row_s       [11:13];
 
   // Stage 1: the drain beat's sums
   // Each bit of Ss feeds some hundred gates, so the sums are registered here before any logic.
@@ -282,11 +283,12 @@ module pst_norm_lane
     end
   end
 
-  // Stages 8 and 9: table seed, in parts
+  // Stages 8 to 10: table seed, in parts
   // The index is split into a one-hot group and an offset here, where there is time to spare.
   // Each part of the entry has its own copy of the table and of these registers, so that no
   // register drives the decoder of the whole entry. The copies must be kept, or synthesis joins
-  // them again.
+  // them again. Every group's entry is read and registered in stage 9, and the group is chosen in
+  // stage 10, because the offset's fan-out and the group select did not fit in one cycle.
   logic [RSQRT_INDEX_W-1:0] table_index;
   logic [ TABLE_GROUPS-1:0] table_group;
   logic [      RSQRT_W-1:0] table_entry;
@@ -307,10 +309,9 @@ module pst_norm_lane
     logic [  TABLE_GROUPS-1:0] group_s8;
     (* keep *)
     logic [TABLE_OFFSET_W-1:0] offset_s8;
-    // Only this part's bits of the entry are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [       RSQRT_W-1:0] entry;
-    /* verilator lint_on UNUSEDSIGNAL */
+    logic [  TABLE_GROUPS-1:0] group_s9;
+    logic [  TABLE_GROUPS-1:0][TOP-BOTTOM:0] entry_s9;
+    logic [TOP-BOTTOM:0] entry;
 
     always_ff @(posedge clk) begin
       if (norm_lane_enable[7]) begin
@@ -319,34 +320,67 @@ module pst_norm_lane
       end
     end
 
-    pst_rsqrt_table u_table (
-        .lane_table_group (group_s8),
-        .lane_table_offset(offset_s8),
-        .table_lane_entry (entry)
-    );
+    // One copy of the table per group, each with its own group bit set
+    for (genvar group = 0; group < TABLE_GROUPS; group++) begin : g_group
+      // Only this part's bits of the entry are read
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [RSQRT_W-1:0] group_entry;
+      /* verilator lint_on UNUSEDSIGNAL */
 
-    assign table_entry[TOP:BOTTOM] = entry[TOP:BOTTOM];
+      pst_rsqrt_table u_table (
+          .lane_table_group (TABLE_GROUPS'(1) << group),
+          .lane_table_offset(offset_s8),
+          .table_lane_entry (group_entry)
+      );
+
+      always_ff @(posedge clk) begin
+        if (norm_lane_enable[8]) begin
+          entry_s9[group] <= group_entry[TOP:BOTTOM];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (norm_lane_enable[8]) begin
+        group_s9 <= group_s8;
+      end
+    end
+
+    always_comb begin
+      entry = '0;
+      for (int group = 0; group < TABLE_GROUPS; group++) begin
+        entry |= group_s9[group] ? entry_s9[group] : '0;
+      end
+    end
+
+    assign table_entry[TOP:BOTTOM] = entry;
   end
 
-  // Stage 9: seed and the final shift count
+  // Stage 9: the final shift count
   logic [6:0] energy_half;
 
   assign energy_half = (energy_shift_s[8] + 7'(!product_top_s8)) >> 1;
 
   always_ff @(posedge clk) begin
     if (norm_lane_enable[8]) begin
-      seed_s[9]  <= table_entry;
       shift_s[9] <= 6'(7'(numerator_shift_s[8]) - energy_half - 7'd1);
     end
   end
 
-  // Stage 10: r squared and u x r in carry-save rows, with seed = 2^16 + r
+  // Stage 10: seed
+  always_ff @(posedge clk) begin
+    if (norm_lane_enable[9]) begin
+      seed_s[10] <= table_entry;
+    end
+  end
+
+  // Stage 11: r squared and u x r in carry-save rows, with seed = 2^16 + r
   logic [SEED_W-1:0]                 seed_low;
   logic [       1:0][  SQUARE_W-1:0] square_row;
-  logic [       1:0][  SQUARE_W-1:0] square_row_s10;
+  logic [       1:0][  SQUARE_W-1:0] square_row_s11;
   logic [       1:0][SEED_ROW_W-1:0] seed_row;
 
-  assign seed_low = seed_s[9][SEED_W-1:0];
+  assign seed_low = seed_s[10][SEED_W-1:0];
 
   pst_product #(
       .WIDTH       (SQUARE_W),
@@ -362,178 +396,216 @@ module pst_norm_lane
       .WIDTH       (SEED_ROW_W),
       .MULTIPLIER_W(SEED_W)
   ) u_seed_product (
-      .product_multiplicand(SEED_ROW_W'(scaled_s[9])),
+      .product_multiplicand(SEED_ROW_W'(scaled_s[10])),
       .product_multiplier  (seed_low),
       .product_addend      ('0),
       .product_rows        (seed_row)
   );
 
   always_ff @(posedge clk) begin
-    if (norm_lane_enable[9]) begin
-      square_row_s10 <= square_row;
-      seed_row_s[10] <= seed_row;
+    if (norm_lane_enable[10]) begin
+      square_row_s11 <= square_row;
+      seed_row_s[11] <= seed_row;
     end
   end
 
-  // Stages 11 and 12: r^2
+  // Stages 12 and 13: r^2
   logic [SQUARE_W-1:0] seed_square;
-  logic [SQUARE_W-1:0] seed_square_s12;
+  logic [SQUARE_W-1:0] seed_square_s13;
 
   pst_norm_sum #(
       .WIDTH(SQUARE_W)
   ) u_square_sum (
       .clk            (clk),
-      .norm_sum_enable(norm_lane_enable[10]),
-      .norm_sum_rows  (square_row_s10),
+      .norm_sum_enable(norm_lane_enable[11]),
+      .norm_sum_rows  (square_row_s11),
       .sum_norm_value (seed_square)
   );
 
   always_ff @(posedge clk) begin
-    if (norm_lane_enable[11]) begin
-      seed_square_s12 <= seed_square;
+    if (norm_lane_enable[12]) begin
+      seed_square_s13 <= seed_square;
     end
   end
 
-  // Stage 13: u x seed^2 = u x 2^32 + u x r x 2^17 + u x r^2 in carry-save rows
-  // The rows of u x r are exact, because no carry of an unsigned tree leaves its width.
-  logic [2:0][NEWTON_W-1:0] newton_addend;
-  logic [1:0][NEWTON_W-1:0] newton_row;
-  logic [1:0][NEWTON_W-1:0] newton_row_s13;
+  // Stages 14 and 15: u x seed^2 = u x 2^32 + u x r x 2^17 + u x r^2 in carry-save rows
+  // The rows of u x r are exact, because no carry of an unsigned tree leaves its width. The
+  // multiplier r^2 is taken in two halves, each reduced to two rows in stage 14, and the four rows
+  // are reduced to two in stage 15, because the whole tree did not fit in one cycle.
+  localparam int unsigned SQUARE_HALF = SQUARE_W / 2;
 
-  assign newton_addend[0] = NEWTON_W'({scaled_s[12], 32'b0});
-  assign newton_addend[1] = NEWTON_W'({seed_row_s[12][0], 17'b0});
-  assign newton_addend[2] = NEWTON_W'({seed_row_s[12][1], 17'b0});
+  logic [2:0][NEWTON_W-1:0] newton_addend;
+  logic [1:0][NEWTON_W-1:0] newton_low_row;
+  logic [1:0][NEWTON_W-1:0] newton_high_row;
+  logic [3:0][NEWTON_W-1:0] newton_part_row_s14;
+  logic [NEWTON_W-1:0]      newton_first_sum;
+  logic [NEWTON_W-1:0]      newton_first_carry;
+  logic [1:0][NEWTON_W-1:0] newton_row;
+  logic [1:0][NEWTON_W-1:0] newton_row_s15;
+
+  assign newton_addend[0] = NEWTON_W'({scaled_s[13], 32'b0});
+  assign newton_addend[1] = NEWTON_W'({seed_row_s[13][0], 17'b0});
+  assign newton_addend[2] = NEWTON_W'({seed_row_s[13][1], 17'b0});
 
   pst_product #(
       .WIDTH       (NEWTON_W),
-      .MULTIPLIER_W(SQUARE_W),
+      .MULTIPLIER_W(SQUARE_HALF),
       .ADDENDS     (3)
-  ) u_newton_product (
-      .product_multiplicand(NEWTON_W'(scaled_s[12])),
-      .product_multiplier  (seed_square_s12),
+  ) u_newton_low_product (
+      .product_multiplicand(NEWTON_W'(scaled_s[13])),
+      .product_multiplier  (seed_square_s13[SQUARE_HALF-1:0]),
       .product_addend      (newton_addend),
-      .product_rows        (newton_row)
+      .product_rows        (newton_low_row)
+  );
+
+  pst_product #(
+      .WIDTH       (NEWTON_W),
+      .MULTIPLIER_W(SQUARE_W - SQUARE_HALF)
+  ) u_newton_high_product (
+      .product_multiplicand(NEWTON_W'({scaled_s[13], SQUARE_HALF'(0)})),
+      .product_multiplier  (seed_square_s13[SQUARE_W-1:SQUARE_HALF]),
+      .product_addend      ('0),
+      .product_rows        (newton_high_row)
   );
 
   always_ff @(posedge clk) begin
-    if (norm_lane_enable[12]) begin
-      newton_row_s13 <= newton_row;
+    if (norm_lane_enable[13]) begin
+      newton_part_row_s14 <= {newton_high_row, newton_low_row};
     end
   end
 
-  // Stages 14 and 15: t = (u x seed^2) >> 32, kept inverted
+  // Two levels of 3:2 adders
+  assign newton_first_sum = newton_part_row_s14[0] ^ newton_part_row_s14[1]
+      ^ newton_part_row_s14[2];
+  assign newton_first_carry = NEWTON_W'(
+      {(newton_part_row_s14[0] & newton_part_row_s14[1])
+      | (newton_part_row_s14[0] & newton_part_row_s14[2])
+      | (newton_part_row_s14[1] & newton_part_row_s14[2]), 1'b0});
+  assign newton_row[0] = newton_first_sum ^ newton_first_carry ^ newton_part_row_s14[3];
+  assign newton_row[1] = NEWTON_W'(
+      {(newton_first_sum & newton_first_carry)
+      | (newton_first_sum & newton_part_row_s14[3])
+      | (newton_first_carry & newton_part_row_s14[3]), 1'b0});
+
+  always_ff @(posedge clk) begin
+    if (norm_lane_enable[14]) begin
+      newton_row_s15 <= newton_row;
+    end
+  end
+
+  // Stages 16 and 17: t = (u x seed^2) >> 32, kept inverted
   // Bits below 32 only give their carry to t
   /* verilator lint_off UNUSEDSIGNAL */
   logic [    NEWTON_W-1:0] newton;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [RECIPROCAL_W-1:0] t_inverted_s15;
+  logic [RECIPROCAL_W-1:0] t_inverted_s17;
 
   pst_norm_sum #(
       .WIDTH(NEWTON_W)
   ) u_newton_sum (
       .clk            (clk),
-      .norm_sum_enable(norm_lane_enable[13]),
-      .norm_sum_rows  (newton_row_s13),
+      .norm_sum_enable(norm_lane_enable[15]),
+      .norm_sum_rows  (newton_row_s15),
       .sum_norm_value (newton)
   );
 
   always_ff @(posedge clk) begin
-    if (norm_lane_enable[14]) begin
-      t_inverted_s15 <= ~newton[NEWTON_W-1:32];
+    if (norm_lane_enable[16]) begin
+      t_inverted_s17 <= ~newton[NEWTON_W-1:32];
     end
   end
 
-  // Stage 16: seed x (3 x 2^32 - t) in carry-save rows, with 3 x 2^32 - t = ~t + 2^32 + 1 for the
+  // Stage 18: seed x (3 x 2^32 - t) in carry-save rows, with 3 x 2^32 - t = ~t + 2^32 + 1 for the
   // 33-bit t, so each seed bit selects a row of only 33 bits
   logic [1:0][CORRECTION_W-1:0] correction_addend;
   logic [1:0][CORRECTION_W-1:0] correction_row;
-  logic [1:0][CORRECTION_W-1:0] correction_row_s16;
+  logic [1:0][CORRECTION_W-1:0] correction_row_s18;
 
-  assign correction_addend[0] = CORRECTION_W'(seed_s[15]);
-  assign correction_addend[1] = CORRECTION_W'({seed_s[15], 32'b0});
+  assign correction_addend[0] = CORRECTION_W'(seed_s[17]);
+  assign correction_addend[1] = CORRECTION_W'({seed_s[17], 32'b0});
 
   pst_product #(
       .WIDTH       (CORRECTION_W),
       .MULTIPLIER_W(RSQRT_W),
       .ADDENDS     (2)
   ) u_correction_product (
-      .product_multiplicand(CORRECTION_W'(t_inverted_s15)),
-      .product_multiplier  (seed_s[15]),
+      .product_multiplicand(CORRECTION_W'(t_inverted_s17)),
+      .product_multiplier  (seed_s[17]),
       .product_addend      (correction_addend),
       .product_rows        (correction_row)
   );
 
   always_ff @(posedge clk) begin
-    if (norm_lane_enable[15]) begin
-      correction_row_s16 <= correction_row;
+    if (norm_lane_enable[17]) begin
+      correction_row_s18 <= correction_row;
     end
   end
 
-  // Stages 17 and 18: y1 >> 7 = (3 x seed x 2^32 - t x seed) >> 26
+  // Stages 19 and 20: y1 >> 7 = (3 x seed x 2^32 - t x seed) >> 26
   // The shift by 26 drops the low bits, and the product is below 2^50
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CORRECTION_W-1:0] newton_product;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [     SCALE_W-1:0] root_s18;
+  logic [     SCALE_W-1:0] root_s20;
 
   pst_norm_sum #(
       .WIDTH(CORRECTION_W)
   ) u_correction_sum (
       .clk            (clk),
-      .norm_sum_enable(norm_lane_enable[16]),
-      .norm_sum_rows  (correction_row_s16),
+      .norm_sum_enable(norm_lane_enable[18]),
+      .norm_sum_rows  (correction_row_s18),
       .sum_norm_value (newton_product)
   );
 
   always_ff @(posedge clk) begin
-    if (norm_lane_enable[17]) begin
-      root_s18 <= newton_product[26+:SCALE_W];
+    if (norm_lane_enable[19]) begin
+      root_s20 <= newton_product[26+:SCALE_W];
     end
   end
 
-  // Stage 19: numerator x root in carry-save rows
+  // Stage 21: numerator x root in carry-save rows
   logic [1:0][2*SCALE_W-1:0] scale_row;
-  logic [1:0][2*SCALE_W-1:0] scale_row_s19;
+  logic [1:0][2*SCALE_W-1:0] scale_row_s21;
 
   pst_product #(
       .WIDTH       (2 * SCALE_W),
       .MULTIPLIER_W(SCALE_W)
   ) u_scale_product (
-      .product_multiplicand((2 * SCALE_W)'(numerator_s[18])),
-      .product_multiplier  (root_s18),
+      .product_multiplicand((2 * SCALE_W)'(numerator_s[20])),
+      .product_multiplier  (root_s20),
       .product_addend      ('0),
       .product_rows        (scale_row)
   );
 
   always_ff @(posedge clk) begin
-    if (norm_lane_enable[18]) begin
-      scale_row_s19 <= scale_row;
+    if (norm_lane_enable[20]) begin
+      scale_row_s21 <= scale_row;
     end
   end
 
-  // Stages 20 and 21: p, of which only bits 47:26 can survive the final shift, then the shift
+  // Stages 22 and 23: p, of which only bits 47:26 can survive the final shift, then the shift
   // Bits below 26 cannot reach the result, because the shift s - 1 is at least 26
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ 2*SCALE_W-1:0] scale_product;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [QUOTIENT_W-1:0] quotient_s21;
+  logic [QUOTIENT_W-1:0] quotient_s23;
 
   pst_norm_sum #(
       .WIDTH(2 * SCALE_W)
   ) u_scale_sum (
       .clk            (clk),
-      .norm_sum_enable(norm_lane_enable[19]),
-      .norm_sum_rows  (scale_row_s19),
+      .norm_sum_enable(norm_lane_enable[21]),
+      .norm_sum_rows  (scale_row_s21),
       .sum_norm_value (scale_product)
   );
 
   always_ff @(posedge clk) begin
-    if (norm_lane_enable[20]) begin
-      quotient_s21 <= scale_product[2*SCALE_W-1-:QUOTIENT_W] >> shift_s[20];
+    if (norm_lane_enable[22]) begin
+      quotient_s23 <= scale_product[2*SCALE_W-1-:QUOTIENT_W] >> shift_s[22];
     end
   end
 
-  // Stage 22: round half up on the magnitude, limit to 1.0, apply the sign
+  // Stage 24: round half up on the magnitude, limit to 1.0, apply the sign
   logic [QUOTIENT_W-1:0] quotient_limited;
   logic signed [QUOTIENT_W:0] quotient_signed;
   // The rounded value lies in [-2^20, 2^20], so the top bit only repeats the sign
@@ -543,24 +615,24 @@ module pst_norm_lane
 
   // The lane value is defined with this limit to 2^20, and the top-level tests do reach it, so it
   // is no guard against an impossible case.
-  assign quotient_limited = quotient_s21 > QUOTIENT_LIMIT ? QUOTIENT_LIMIT : quotient_s21;
+  assign quotient_limited = quotient_s23 > QUOTIENT_LIMIT ? QUOTIENT_LIMIT : quotient_s23;
 
   // For a negative num we halve ~q + 1 = -q, which is exactly -((q + 1) >> 1), and both signs
   // share one incrementer.
-  assign quotient_signed = negative_s[21] ? ~{1'b0, quotient_limited} : {1'b0, quotient_limited};
+  assign quotient_signed = negative_s[23] ? ~{1'b0, quotient_limited} : {1'b0, quotient_limited};
   assign rounded = (quotient_signed + $signed((QUOTIENT_W + 1)'(1))) >>> 1;
 
   always_ff @(posedge clk) begin
-    if (norm_lane_enable[21]) begin
-      lane_norm_value_s22   <= zero_s[21] ? '0 : LANE_W'(rounded);
-      lane_norm_es_zero_s22 <= es_zero_s[21];
+    if (norm_lane_enable[23]) begin
+      lane_norm_value_s24   <= zero_s[23] ? '0 : LANE_W'(rounded);
+      lane_norm_es_zero_s24 <= es_zero_s[23];
     end
   end
 
   // Ride-along registers
   assign es_zero_s[5] = es_zero_s5;
 
-  for (genvar stage = 7; stage <= 21; stage++) begin : g_flags
+  for (genvar stage = 7; stage <= 23; stage++) begin : g_flags
     always_ff @(posedge clk) begin
       if (norm_lane_enable[stage-1]) begin
         negative_s[stage] <= negative_s[stage-1];
@@ -569,7 +641,7 @@ module pst_norm_lane
     end
   end
 
-  for (genvar stage = 6; stage <= 21; stage++) begin : g_es_zero
+  for (genvar stage = 6; stage <= 23; stage++) begin : g_es_zero
     always_ff @(posedge clk) begin
       if (norm_lane_enable[stage-1]) begin
         es_zero_s[stage] <= es_zero_s[stage-1];
@@ -577,7 +649,7 @@ module pst_norm_lane
     end
   end
 
-  for (genvar stage = 8; stage <= 18; stage++) begin : g_numerator
+  for (genvar stage = 8; stage <= 20; stage++) begin : g_numerator
     always_ff @(posedge clk) begin
       if (norm_lane_enable[stage-1]) begin
         numerator_s[stage] <= numerator_s[stage-1];
@@ -596,7 +668,7 @@ module pst_norm_lane
 
   assign scaled_s[8] = scaled_s8;
 
-  for (genvar stage = 9; stage <= 12; stage++) begin : g_scaled
+  for (genvar stage = 9; stage <= 13; stage++) begin : g_scaled
     always_ff @(posedge clk) begin
       if (norm_lane_enable[stage-1]) begin
         scaled_s[stage] <= scaled_s[stage-1];
@@ -604,7 +676,7 @@ module pst_norm_lane
     end
   end
 
-  for (genvar stage = 10; stage <= 20; stage++) begin : g_shift
+  for (genvar stage = 10; stage <= 22; stage++) begin : g_shift
     always_ff @(posedge clk) begin
       if (norm_lane_enable[stage-1]) begin
         shift_s[stage] <= shift_s[stage-1];
@@ -612,7 +684,7 @@ module pst_norm_lane
     end
   end
 
-  for (genvar stage = 10; stage <= 15; stage++) begin : g_seed
+  for (genvar stage = 11; stage <= 17; stage++) begin : g_seed
     always_ff @(posedge clk) begin
       if (norm_lane_enable[stage-1]) begin
         seed_s[stage] <= seed_s[stage-1];
@@ -620,7 +692,7 @@ module pst_norm_lane
     end
   end
 
-  for (genvar stage = 11; stage <= 12; stage++) begin : g_seed_row
+  for (genvar stage = 12; stage <= 13; stage++) begin : g_seed_row
     always_ff @(posedge clk) begin
       if (norm_lane_enable[stage-1]) begin
         seed_row_s[stage] <= seed_row_s[stage-1];

@@ -40,13 +40,13 @@ bind pst_norm_lane pst_norm_lane_checker #(
     .magnitude_s6         (magnitude_s6),
     .numerator_s7         (numerator_s[7]),
     .scaled_s8            (scaled_s8),
-    .seed_s9              (seed_s[9]),
-    .scaled_s9            (scaled_s[9]),
-    .t_s15                (~t_inverted_s15),
-    .seed_s15             (seed_s[15]),
-    .root_s18             (root_s18),
-    .numerator_s18        (numerator_s[18]),
+    .seed_s10             (seed_s[10]),
+    .scaled_s10           (scaled_s[10]),
+    .t_s17                (~t_inverted_s17),
+    .seed_s17             (seed_s[17]),
+    .root_s20             (root_s20),
+    .numerator_s20        (numerator_s[20]),
     .scale                (scale_product[47:26]),
-    .lane_norm_value_s22  (lane_norm_value_s22),
-    .lane_norm_es_zero_s22(lane_norm_es_zero_s22)
+    .lane_norm_value_s24  (lane_norm_value_s24),
+    .lane_norm_es_zero_s24(lane_norm_es_zero_s24)
 );

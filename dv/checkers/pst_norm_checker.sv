@@ -147,7 +147,7 @@ endmodule
 // Step-by-step check of one NCC lane against the lane value definition, on every candidate. Each
 // register of the lane is compared with the quantity it must hold, computed here from the lane's
 // registers some stages earlier, so a wrong carry is caught even where it rarely reaches the value.
-// A candidate takes 22 cycles through the lane, so some histories are longer than ten cycles
+// A candidate takes 24 cycles through the lane, so some histories are longer than ten cycles
 /* verilator lint_off TICKCOUNT */
 module pst_norm_lane_checker #(
     parameter int unsigned WINDOW_SIZE = 120
@@ -169,15 +169,15 @@ module pst_norm_lane_checker #(
     input logic        [       pst_pkg::NUM_W-2:0] magnitude_s6,
     input logic        [                     23:0] numerator_s7,
     input logic        [                     31:0] scaled_s8,
-    input logic        [     pst_pkg::RSQRT_W-1:0] seed_s9,
-    input logic        [                     31:0] scaled_s9,
-    input logic        [                     32:0] t_s15,
-    input logic        [     pst_pkg::RSQRT_W-1:0] seed_s15,
-    input logic        [                     23:0] root_s18,
-    input logic        [                     23:0] numerator_s18,
+    input logic        [     pst_pkg::RSQRT_W-1:0] seed_s10,
+    input logic        [                     31:0] scaled_s10,
+    input logic        [                     32:0] t_s17,
+    input logic        [     pst_pkg::RSQRT_W-1:0] seed_s17,
+    input logic        [                     23:0] root_s20,
+    input logic        [                     23:0] numerator_s20,
     input logic        [                     21:0] scale,
-    input logic signed [      pst_pkg::LANE_W-1:0] lane_norm_value_s22,
-    input logic                                    lane_norm_es_zero_s22
+    input logic signed [      pst_pkg::LANE_W-1:0] lane_norm_value_s24,
+    input logic                                    lane_norm_es_zero_s24
 );
 
   import pst_pkg::*;
@@ -271,9 +271,9 @@ module pst_norm_lane_checker #(
   )) >> 13;
   assign scaled_expected = (product << (2 * even_shift(product))) >> 40;
   assign seed_expected = table_entry((wide_t'(scaled_s8) >> 21) - 512);
-  assign t_expected = (wide_t'(scaled_s9) * wide_t'(seed_s9) * wide_t'(seed_s9)) >> 32;
-  assign root_expected = wide_t'(seed_s15) * ((wide_t'(3) << 32) - wide_t'(t_s15)) >> 26;
-  assign scale_expected = (wide_t'(numerator_s18) * wide_t'(root_s18)) >> 26;
+  assign t_expected = (wide_t'(scaled_s10) * wide_t'(seed_s10) * wide_t'(seed_s10)) >> 32;
+  assign root_expected = wide_t'(seed_s17) * ((wide_t'(3) << 32) - wide_t'(t_s17)) >> 26;
+  assign scale_expected = (wide_t'(numerator_s20) * wide_t'(root_s20)) >> 26;
   assign lane_expected = lane_value(magnitude, num_s5[NUM_W-1], ek, es);
 
   a_num :
@@ -319,47 +319,47 @@ module pst_norm_lane_checker #(
 
   a_seed :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[8]
+      norm_lane_enable[9]
   ) && $past(
-      nonzero, 4
-  ) |-> seed_s9 == RSQRT_W'($past(
-      seed_expected
-  )) && seed_s9[RSQRT_W-1]);
+      nonzero, 5
+  ) |-> seed_s10 == RSQRT_W'($past(
+      seed_expected, 2
+  )) && seed_s10[RSQRT_W-1]);
 
   a_newton_t :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[14]
+      norm_lane_enable[16]
   ) && $past(
-      nonzero, 10
-  ) |-> t_s15 == 33'($past(
-      t_expected, 6
+      nonzero, 12
+  ) |-> t_s17 == 33'($past(
+      t_expected, 7
   )));
 
   a_newton_root :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[17]
+      norm_lane_enable[19]
   ) && $past(
-      nonzero, 13
-  ) |-> root_s18 == 24'($past(
+      nonzero, 15
+  ) |-> root_s20 == 24'($past(
       root_expected, 3
   )));
 
   a_scale :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[19]
+      norm_lane_enable[21]
   ) && $past(
-      nonzero, 15
+      nonzero, 17
   ) |-> scale == 22'($past(
       scale_expected, 2
   )));
 
   a_lane_value :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[21]
-  ) |-> lane_norm_value_s22 == LANE_W'($past(
-      lane_expected, 17
-  )) && lane_norm_es_zero_s22 == $past(
-      es_zero_s5, 17
+      norm_lane_enable[23]
+  ) |-> lane_norm_value_s24 == LANE_W'($past(
+      lane_expected, 19
+  )) && lane_norm_es_zero_s24 == $past(
+      es_zero_s5, 19
   ));
 
 endmodule
