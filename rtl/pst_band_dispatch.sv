@@ -5,8 +5,9 @@
 // lines resident, the plan is offered that point. The offer is taken in the beat's first cycle if
 // the array's ready is high there, array 0 first, and one point is dispatched per beat at most.
 // Array 0 reads in cycle 0 before the offer is decided, so those reads are speculative and the load
-// pipeline drops them when the point was not taken. The read slot of each cycle is decoded from the
-// beat counter a cycle ahead and registered, so the read enables see only the plan and the mask.
+// pipeline drops them when the point was not taken. The read slot of each cycle, and whether its
+// array reads, are decoded a cycle ahead and registered, so the read enables see only the plan and
+// the mask.
 module pst_band_dispatch
   import pst_pkg::LINES_W,
     pst_pkg::SAMPLES_W,
@@ -182,38 +183,54 @@ module pst_band_dispatch
 
   // Read slot decode, one cycle ahead
   typedef struct packed {
-    logic                    seg;
-    logic                    array;
     logic [SEG_INDEX_W-1:0]  seg_index;
     logic                    seg_first;
-    logic                    kern;
     logic [KERN_INDEX_W-1:0] kern_index;
   } slot_t;
 
+  function automatic logic slot_array(input logic [CYCLE_W-1:0] cycle);
+    return cycle >= CYCLE_W'(SEG_WORDS);
+  endfunction
+
+  function automatic logic [CYCLE_W-1:0] slot_offset(input logic [CYCLE_W-1:0] cycle);
+    return slot_array(cycle) ? cycle - CYCLE_W'(SEG_WORDS) : cycle;
+  endfunction
+
+  function automatic logic slot_seg(input logic [CYCLE_W-1:0] cycle);
+    return cycle < CYCLE_W'(2 * SEG_WORDS);
+  endfunction
+
+  function automatic logic slot_kern(input logic [CYCLE_W-1:0] cycle);
+    return slot_seg(cycle) && (slot_offset(cycle) < CYCLE_W'(KERN_WORDS));
+  endfunction
+
   function automatic slot_t slot_decode(input logic [CYCLE_W-1:0] cycle);
-    slot_t              slot;
-    logic [CYCLE_W-1:0] offset;
-    slot.seg        = (cycle < CYCLE_W'(2 * SEG_WORDS));
-    slot.array      = (cycle >= CYCLE_W'(SEG_WORDS));
-    offset          = slot.array ? cycle - CYCLE_W'(SEG_WORDS) : cycle;
-    slot.seg_index  = SEG_INDEX_W'(offset);
-    slot.seg_first  = (offset == '0);
-    slot.kern       = slot.seg && (offset < CYCLE_W'(KERN_WORDS));
-    slot.kern_index = KERN_INDEX_W'(offset);
+    slot_t slot;
+    slot.seg_index  = SEG_INDEX_W'(slot_offset(cycle));
+    slot.seg_first  = (slot_offset(cycle) == '0);
+    slot.kern_index = KERN_INDEX_W'(slot_offset(cycle));
     return slot;
   endfunction
 
   logic [CYCLE_W-1:0] cycle_ahead;
   slot_t              slot_q;
 
+  // Copies of the slot's array bit: the segment word and mask, the segment's other fields, and
+  // the kernel. Each selects its own group of plan registers, so that no copy drives them all. The
+  // copies must be kept, or synthesis joins them again.
+  (* keep *)
+  logic [2:0] slot_array_q;
+
   assign cycle_ahead = (cycle_next == CYCLE_W'(BEAT - 1)) ? '0 : cycle_next + 1'b1;
 
   // The reset value is the slot of cycle 0, the first cycle_next after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_q <= slot_decode('0);
+      slot_q       <= slot_decode('0);
+      slot_array_q <= {3{slot_array('0)}};
     end else begin
-      slot_q <= slot_decode(cycle_ahead);
+      slot_q       <= slot_decode(cycle_ahead);
+      slot_array_q <= {3{slot_array(cycle_ahead)}};
     end
   end
 
@@ -467,6 +484,7 @@ module pst_band_dispatch
 
   // Read slots of the next cycle
   logic                    seg_array;
+  logic                    seg_field_array;
   logic [ SEG_INDEX_W-1:0] seg_index;
   logic                    seg_go;
   logic [      WORD_W-1:0] seg_word;
@@ -476,16 +494,38 @@ module pst_band_dispatch
   logic                    kern_go;
   logic [      WORD_W-1:0] kern_word;
   logic                    kern_word_ok;
+  logic [      ARRAYS-1:0] active_next;
+  logic                    seg_go_q;
+  logic                    kern_go_q;
 
-  assign seg_array  = slot_q.array;
-  assign seg_index  = slot_q.seg_index;
-  assign kern_array = slot_q.array;
-  assign kern_index = slot_q.kern_index;
+  assign seg_array       = slot_array_q[0];
+  assign seg_field_array = slot_array_q[1];
+  assign kern_array      = slot_array_q[2];
+  assign seg_index       = slot_q.seg_index;
+  assign kern_index      = slot_q.kern_index;
 
-  assign seg_go = slot_q.seg && active_q[seg_array];
+  // Whether the slot's array reads is also decided a cycle ahead, from the array's next state,
+  // because the go bits enable every load register of the slot.
+  always_comb begin
+    for (int array = 0; array < ARRAYS; array++) begin
+      active_next[array] = active_en[array] ? active_d[array] : active_q[array];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_go_q  <= 1'b0;
+      kern_go_q <= 1'b0;
+    end else begin
+      seg_go_q  <= slot_seg(cycle_ahead) && active_next[slot_array(cycle_ahead)];
+      kern_go_q <= slot_kern(cycle_ahead) && active_next[slot_array(cycle_ahead)];
+    end
+  end
+
+  assign seg_go = seg_go_q;
   assign seg_word = plan_q[seg_array].seg_word + WORD_W'(seg_index);
   assign seg_word_ok = word_inside(seg_word, band_dispatch_samples);
-  assign kern_go = slot_q.kern && active_q[kern_array];
+  assign kern_go = kern_go_q;
   assign kern_word = plan_q[kern_array].kern_word + WORD_W'(kern_index);
   assign kern_word_ok = word_inside(kern_word, band_dispatch_samples) && ref_ok_q[kern_array];
 
@@ -511,13 +551,13 @@ module pst_band_dispatch
   always_ff @(posedge clk) begin
     if (seg_go) begin
       dispatch_load_sram_addr_s0  <= ADDR_W'(seg_word);
-      dispatch_load_seg_array_s0  <= seg_array;
+      dispatch_load_seg_array_s0  <= seg_field_array;
       dispatch_load_seg_index_s0  <= seg_index;
       dispatch_load_seg_row_ok_s0 <= seg_word_ok ? row_ok_q[seg_array] : '0;
-      dispatch_load_seg_select_s0 <= row_ram_q[seg_array];
-      dispatch_load_line_s0.first <= (plan_q[seg_array].kline == '0);
-      dispatch_load_line_s0.last  <= (plan_q[seg_array].kline == KLINE_W'(KERNEL_LINES - 1));
-      dispatch_load_line_s0.point <= plan_q[seg_array].point;
+      dispatch_load_seg_select_s0 <= row_ram_q[seg_field_array];
+      dispatch_load_line_s0.first <= (plan_q[seg_field_array].kline == '0);
+      dispatch_load_line_s0.last  <= (plan_q[seg_field_array].kline == KLINE_W'(KERNEL_LINES - 1));
+      dispatch_load_line_s0.point <= plan_q[seg_field_array].point;
     end
     if (kern_go) begin
       dispatch_load_rram_addr_s0   <= ADDR_W'(kern_word);

@@ -583,12 +583,14 @@ module formal_band
       if (!init_q) begin
         // Beat counter and the read slot decoded from it
         `BAND_FACT(cycle < BEAT);
-        `BAND_FACT(u_band.u_dispatch.slot_q.seg == (slot_cycle < 2 * int'(SEG_WORDS)));
-        `BAND_FACT(u_band.u_dispatch.slot_q.array == (slot_cycle >= int'(SEG_WORDS)));
+        `BAND_FACT(u_band.u_dispatch.slot_array_q == {3{slot_cycle >= int'(SEG_WORDS)}});
+        `BAND_FACT(u_band.u_dispatch.seg_go_q == (slot_cycle < 2 * int'(SEG_WORDS)
+                && u_band.u_dispatch.active_q[slot_cycle >= int'(SEG_WORDS)]));
+        `BAND_FACT(u_band.u_dispatch.kern_go_q == (slot_cycle < 2 * int'(SEG_WORDS)
+                && slot_offset < int'(KERN_WORDS)
+                && u_band.u_dispatch.active_q[slot_cycle >= int'(SEG_WORDS)]));
         `BAND_FACT(u_band.u_dispatch.slot_q.seg_index == SEG_INDEX_W'(slot_offset));
         `BAND_FACT(u_band.u_dispatch.slot_q.seg_first == (slot_offset == 0));
-        `BAND_FACT(u_band.u_dispatch.slot_q.kern
-                == (slot_cycle < 2 * int'(SEG_WORDS) && slot_offset < int'(KERN_WORDS)));
         `BAND_FACT(u_band.u_dispatch.slot_q.kern_index == KERN_INDEX_W'(slot_offset));
         `BAND_FACT(u_band.u_dispatch.oldest_y_q == oldest_past_q);
         `BAND_FACT(u_band.u_dispatch.beat_q == (cycle == 0));
