@@ -68,8 +68,8 @@ to 15 and 8 to 11. Row b at kernel line l reads search line y + b + l - 2, so th
 array always read seven different RAMs and a single-port RAM per line is enough. A rotation
 crossbar steers the RAM outputs to the rows, and every stage from the RAM to the array is
 registered. The last word reaches array 1 in cycle 19, well before the beat ends. The slot of the
-next cycle is decoded from the beat counter one cycle ahead and registered, so the read enables
-are formed from that register, the plan and the read mask alone.
+next cycle, and whether its array reads, are decided one cycle ahead and registered, so the read
+enables are formed from those registers, the plan and the read mask alone.
 
 The band buffer
 ---------------
@@ -102,9 +102,10 @@ so no RAM could hold it. When the drain buffer is still busy as a point ends, th
 their sums and the band sends that array nothing until they are free.
 
 ``pst_wstat`` watches the same loads and forms, per row and beat, the 31 sliding window sums and
-sums of squares, and the kernel sum and sum of squares. It registers each sample with the three
+sums of squares, and the kernel sum and sum of squares. A row registers each sample with the three
 partial products of its square (from the sample's 6-bit halves) and adds them in the next stage,
-so the unit's latency is the same as with a whole square. It accumulates them over the five lines
+so its latency is the same as with a whole square. The kernel forms its partial products from its
+registered samples, one stage later, and still finishes before the rows. It accumulates them over the five lines
 and drains in lockstep with its array, so the norm lanes see Sks, Ss and Sss of one candidate in
 the same cycle.
 
