@@ -114,18 +114,18 @@ versions are in `tools/README.rst`.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Cycles per full frame pair, four jobs, 200-cycle read latency, 25 % stalls | 743,000 | at most 821,000 | `make test` (case `throughput_full`) |
+| Cycles per full frame pair, four jobs, 200-cycle read latency, 25 % stalls | 742,954 | at most 821,000 | `make test` (case `throughput_full`) |
 | Array utilization from the cycle count | 99.2 % | at least 90 % | `make test` (case `throughput_full`) |
 | Largest peak NCC error against double precision | 1 LSB of Q1.15 | at most 2 LSB | `make test` (cases `accuracy`, `speckle_shifts`) |
 | Largest displacement error against a double-precision fit, peak NCC at least 0.3 | 0.00057 sample | at most 1/256 sample | `make test` (case `accuracy`) |
 | RMS axial error on speckle, shifts from -3 to +3 samples | 0.021 sample | at most 0.05 sample | `make test` (case `speckle_shifts`) |
-| Record latency from dispatch and dispatch gap, every point of every top-level case | largest 311 and 156 cycles | at most 1,024 and 4,096 cycles | `make test` |
-| Worst negative slack at the slow corner, 575 MHz, full size | -51.2 ps (total -1.04 ns), all in the band's dispatch | 0 | `make synth` |
-| Worst slack from an input port and to an output port, full size | +90.8 ps (`apb_paddr`) and +879.1 ps (`axi_wstrb`) | 0 or more | `make synth` |
-| Worst slack by synthesis's estimate of the layout, full size | +6 ps | 0 or more | `make synth` |
-| Cells and area of the full-size design | 1,034,380 cells, 176,595 um2 | | `make synth` |
+| Record latency from dispatch and dispatch gap, every point of every top-level case | largest 313 and 156 cycles | at most 1,024 and 4,096 cycles | `make test` |
+| Worst negative slack at the slow corner, 575 MHz, full size | -4.3 ps (total -4.3 ps), one endpoint in the peak unit's fit | 0 | `make synth` |
+| Worst slack from an input port and to an output port, full size | +68.8 ps (`apb_paddr`) and +879.1 ps (`axi_wstrb`) | 0 or more | `make synth` |
+| Worst slack by synthesis's estimate of the layout, full size | +3 ps | 0 or more | `make synth` |
+| Cells and area of the full-size design | 1,052,096 cells, 180,088 um2 | | `make synth` |
 | Inferred memory over 4,096 bits outside the RAM wrapper | none | none | `make synth` |
-| Setup and hold slack at WC and BC, reduced top, 575 MHz | setup 252.0 and 709.7 ps, hold 45.2 and 12.4 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
+| Setup and hold slack at WC and BC, reduced top, 575 MHz | setup 128.0 and 677.0 ps, hold 39.5 and 12.6 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
 | Setup and hold slack at WC and BC, `pst_norm` and `pst_peak` alone, full size | setup at least 325.5 ps, hold at least 11.2 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
 | Routed and synthesized netlists proved equal to the RTL | reduced top (both), `pst_norm`, `pst_peak` | proved | `make pnr` (`pnr-equivalence`) |
 | Bit-exact case and reset from X on the reduced top's netlists | pass, synthesized and routed | pass | `make pnr` (`pnr-gate`) |
@@ -133,9 +133,9 @@ versions are in `tools/README.rst`.
 | Mutants, 30 drawn lines across the units | 29 killed, 1 proved equivalent by eqy (m23), none waived | every one killed or proved equivalent, at most 2 waived | `make mutants` |
 | Proofs at reduced sizes | band safety and progress by induction, array operand routing, PE stage enables, accumulation, drain and latencies unbounded for every sample value, read manager and write manager safety by induction, write manager job and take bounds, norm control latency and peak ready and record bounds | pass | `make formal` |
 
-The synthesis, layout, equivalence, gate-level, test and mutant rows were measured on the RTL with
-the argmax's split compares, and `make formal` passed every tracker proof on it. So was the
-coverage row.
+Every row was measured on this RTL, with the band's read slot decoded a cycle ahead, the window
+statistics' squares from registered partial products and the NCC lanes' table read and Newton
+product in two stages each.
 
 ## Layout
 
@@ -147,15 +147,14 @@ three close at both corners. The figures below come from `build/pnr/<design>/fig
 
 | Design | Setup slack WC, BC (ps) | Hold slack WC, BC (ps) | Cells | Cell area (um2) | Die area (um2) | DRC violations | Unrouted nets |
 |---|---|---|---|---|---|---|---|
-| Reduced `pst_top` | 252.0, 709.7 | 45.2, 12.4 | 304,280 and 10 RAM macros | 55,438.5 | 120,946.1 | 0 | 0 |
-| `pst_norm` | 394.8, 903.9 | 56.2, 13.2 | 108,088 | 14,110.4 | 30,214.1 | 0 | 0 |
+| Reduced `pst_top` | 128.0, 677.0 | 39.5, 12.6 | 316,271 and 10 RAM macros | 57,800.1 | 125,731.2 | 0 | 0 |
+| `pst_norm` | 440.7, 955.7 | 62.3, 19.2 | 112,375 | 14,893.2 | 31,886.5 | 0 | 0 |
 | `pst_peak` | 325.5, 998.8 | 56.5, 11.2 | 5,885 and 4 RAM macros | 1,038.9 | 2,240.9 | 0 | 0 |
 
 `make pnr-equivalence` proves each routed netlist, and the reduced top's netlist from synthesis,
 equal to the RTL at the same size, with the RAM macros compared at their pins and the check
 against added pulses on clocks and clears left on. The reduced top is proved whole, in one run
-each for the synthesized and the routed netlist (1,076 s and 742 s on three threads, at a peak
-near 10 GB). The ASAP7 flops store the complement of their D input, so the netlist's reset synchronizer
+each for the synthesized and the routed netlist (701 s and 962 s, at a peak near 10 GB). The ASAP7 flops store the complement of their D input, so the netlist's reset synchronizer
 holds the inverse of the RTL's, and the checker would not take its last flop as the source of the
 clears. The reference therefore reads `dv/equivalence/pst_reset_sync.sv`, the same synchronizer
 with its chain inverted, and a run of its own proves that copy equal to `rtl/pst_reset_sync.sv`
@@ -165,10 +164,10 @@ behind these steps are described in `tools/README.rst`.
 
 ## Release
 
-Release 1.0 of the tracker is not made, because `make synth` still reports negative slack at the
-slow corner for the full-size design (first item below). The argmax, whose compares failed before,
-now holds no failing path: the peak unit synthesized alone has +681 ps on its worst argmax path,
-and no argmax endpoint is among the ten worst of the full design. `make pnr` passes on this RTL,
+Release 1.0 of the tracker is not made. After two rounds of pipelining aimed at the full-size
+timing (the argmax's split compares, then the band's read slot, the window statistics' squares and
+the NCC lanes), `make synth` still reports one endpoint 4.3 ps short of the clock at the slow corner
+(first item below), so the timing sign-off at 575 MHz is not met. `make pnr` passes on this RTL,
 with every layout closed at both corners, every netlist proved equal to its RTL and the gate-level
 checks passed. The known issues hold no data corruption, no hang and no missing feature.
 
@@ -177,16 +176,20 @@ checks passed. The known issues hold no data corruption, no hang and no missing 
 Each line gives the issue and its reason. Tests that fail but stay in the suite are listed in
 `dv/known_issues.txt`.
 
-- Timing at 575 MHz is not met in `make synth` at the full size, by 51.2 ps (total 1.04 ns). The
-  ten worst endpoints are all in the band's dispatch, from the beat counter `cycle_q` to the SRAM
-  read enables `dispatch_load_sram_read_s0`, where the slot decode and the read mask sit in one
-  stage. An earlier run of the same argmax change with a one-hot beat select read -0.5 ps, all in
-  `pst_wstat`'s level-0 squares (a 12-bit square in one stage), so the failing unit moves with the
-  run. Both paths want one more register stage (a predecoded slot count in the dispatch, and the
-  square split into partial products and an add), which has not been done. Results move by up to
-  200 ps between runs of nearly the same RTL, because synthesis meets the clock by its own estimate
-  of the layout (+6 ps here) and sizes high fan-out nets for that. The worst input port,
-  `apb_paddr`, has +90.8 ps. No timing exception is used apart from the reset paths.
+- Timing at 575 MHz is not met in `make synth` at the full size, by 4.3 ps (total 4.3 ps), at one
+  endpoint: the peak unit's fit, `u_fit.rise_q[0]` to `curvature_q[22]` of array 1, where the
+  curvature sum is a ripple of full adders in one stage. This is the best figure of two attempts,
+  and the miss stands. The next nine endpoints have +28.7 to +45.4 ps: the NCC lanes' energy
+  product (`energy_norm_mantissa_s5` to `energy_row_s6`, and `u_energy.sum_s1` to
+  `energy_row_s2`, both arrays), the fit's output record (`fit_center_q` to `out_record_q`, +38.5
+  ps) and slope (`fall_q` to `slope_q`, +44.8 ps), and the window statistics' prefix sum
+  (`seg_word_q` to `prefix_sum_q`, +45.4 ps). About twenty endpoints lie under +100 ps, so the
+  result still depends on the run: synthesis meets the clock by its own estimate of the layout (+3
+  ps here) and results have moved by up to 200 ps between runs of nearly the same RTL. Each of these
+  paths wants one more register stage or a split carry, which has not been done. The worst input
+  port, `apb_paddr`, has +68.8 ps. No timing exception is used apart from the reset paths.
+- The NCC lanes' two added stages make one drain loop of an array (lanes, peak unit and their
+  handshake) 122 cycles against 120 per point, as the interface specification states.
 - The array sum proofs leave the multiplier's arithmetic out, because every PE's product register
   is a free value in them. The corr unit test runs a free-running PE through all 2^24 operand
   pairs, and a proof ties the array's gated PEs to that PE. A direct proof of the 12 by 12
@@ -270,18 +273,24 @@ full size outside CI, `make pnr` lays out its units, and `make bf-mutants` runs 
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Cycles per compounded frame, throughput geometry (192 x 2,048, 128 elements, 5 angles), four frames, 200-cycle read latency, 25 % stalls | 499,854 (1,150 frames per second) | at most 821,000 | `make test` (case `throughput`) |
+| Cycles per compounded frame, throughput geometry (192 x 2,048, 128 elements, 5 angles), four frames, 200-cycle read latency, 25 % stalls | 499,865 (1,150 frames per second) | at most 821,000 | `make test` (case `throughput`) |
 | Lane utilization over the four frames | 98.3 % | at least 90 % | `make test` (case `throughput`) |
 | Output words equal to the model, every case that completes | all | all | `make test` |
 | Point target envelope peak against its position | within 0.53 line and 0.5 sample | within 1 line and 1 sample | `make test` (cases `full_one_angle`, `accuracy_targets`) |
 | RMS difference from the double-precision delay-and-sum | 0.048 % and 0.063 % of the frame's peak | at most 1 % | `make test` (cases `full_one_angle`, `accuracy_targets`) |
-| Worst negative slack at the slow corner, 575 MHz, full size | not measured on this RTL (the run ran out of memory), -221.6 ps on the RTL before the lane's restructuring | 0 | `make bf-synth` |
+| Worst negative slack at the slow corner, 575 MHz, full size, the top with the lanes as timing models | -242.2 ps (total -62.6 ns), in the sequencer's window start, the seed unit and the read manager | 0 | `make bf-synth` |
+| Worst slack of the lane alone at the slow corner, full size | +19.8 ps (total 0) | 0 or more | `make bf-synth` |
+| Worst slack by synthesis's estimate of the layout, the top and the lane | +7 ps and +99 ps | 0 or more | `make bf-synth` |
+| Worst slack of the top with the lane models in OpenSTA (pin loads, no wires) | +127.9 ps | 0 or more | `make bf-synth` |
+| Cells and area of the full-size design, 128 lanes and the rest | 5,832,252 cells, 917,453 um2 (lane 44,199 cells, 5,620 um2; the rest 174,780 cells, 198,055 um2 with the RAM macros) | | `make bf-synth` |
+| Peak memory and wall time of the full-size synthesis, three threads | 1.4 GB, 11 min 18 s | at most 12 GB | `make bf-synth` |
+| Inferred memory over 4,096 bits outside the RAM wrapper | none | none | `make bf-synth` |
 | Setup and hold slack at WC and BC, every unit alone at full size | setup at least 67.0 ps, hold at least 12.1 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
 | Routed unit netlists and the reduced top's netlist proved equal to the RTL | all nine | proved | `make pnr` (`bf-pnr-equivalence`) |
 | Bit-exact case and reset from X on the reduced top's netlist | pass | pass | `make pnr` (`bf-pnr-gate`) |
 | RTL line and branch coverage on the 16-element build | lines 2,182 of 2,226 (98.0 %), branches 3,410 of 3,483 (97.9 %), 38 cover points all hit | at least 90 % | `make coverage` |
 | Mutants, 30 drawn lines across the units | 27 killed, 1 proved equivalent by eqy (b01), 2 waived (b02, b19) | every one killed or proved equivalent, at most 2 waived | `make bf-mutants` |
-| Proofs at the small size | write order and once per segment (one group, one band), completion queue never written full and nothing lost, read bursts paired and at most 16 outstanding with no address after an error, compound sums and read after write in the accumulator, walk equal to the rounded root (full width), push range check | pass | `make formal` |
+| Proofs at the small size | write order and once per segment over two groups and two bands with aborts and errors, completion queue never written full and nothing lost, read bursts paired and at most 16 outstanding with no address after an error, compound sums and read after write in the accumulator, walk equal to the rounded root (full width), push range check, half ownership with the token cadence and refill time, the lane's token-to-product latency, the sum unit's product-to-write latency and the seed unit's delivery window | pass | `make formal` |
 
 The throughput row was measured on the RTL with the registered distribution and the lane's
 earlier pipeline (`LANE_LATENCY` 10). On this RTL, with the lane's two added stages and the new
