@@ -66,25 +66,37 @@ $(BUILD)/filelists/bf_top.f: FORCE
 # Verilator models
 #
 # The reduced model serves every functional case, built with coverage unless TEST_COVERAGE is
-# empty. The full model runs only the cases of the full size and is built once for all of them. Its 128
-# lanes give some 215 MB of C++ and the reduced model's 16 lanes some 18 MB, in functions so large
-# that the default -Os takes far longer than the runs save. So every model of the top is split into
-# small functions and compiled at -O1, with its run-once code at -O0.
-#
-# The lanes are one module, but Verilator still writes most of a lane's logic once per instance,
-# because it reads the lane's inputs straight from the signals that drive them. That is why the full
-# model is so large, and a profile of a full-size run found 88 % of the time in lane code spread over
-# some 3,500 functions. When every lane was its own parameter variant the full model was 560 MB.
+# empty. Its 16 lanes give some 18 MB of C++ in functions so large that the default -Os takes far
+# longer than the runs save, so it is split into small functions and compiled at -O1, with its
+# run-once code at -O0.
 BF_VL_SPLIT := --output-split-cfuncs 800
 BF_VL_MAKE := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 BF_VL_SIZES := $(addprefix -G,$(BF_SIZES))
 BF_VL_FLAGS = $(VL_FLAGS) $(BF_VL_SIZES) $(BF_VL_SPLIT)
 BF_VL_COVERAGE_FLAGS = $(VL_COVERAGE_FLAGS) $(BF_VL_SIZES) $(BF_VL_SPLIT)
 
+# Full model
+#
+# The full model runs only the cases of the full size and is built once for all of them. Verilator
+# writes most of a lane's logic once per instance, because it reads the lane's inputs straight from
+# the signals that drive them, so a flat build of the 128 lanes gave 215 MB of C++. We verilate the
+# lane as a hierarchical block instead: its code is written once, with its bound checkers, and every
+# instance calls that one library. The model is then some 17 MB, small enough for -O2 without the
+# function split.
+#
+# Verilator 5.052 puts the block's library in place of its instances only when it is given a
+# parameter file, which it writes itself only for type parameters. The lane has none, so we pass an
+# empty file. Without it the top keeps its own copy of the lane and the library is built for
+# nothing.
+#
 # On a busy machine the throughput case ran longer on two model threads than on one, so the full
-# model runs on one thread and its cases run side by side instead
+# model runs on one thread and its cases run side by side instead.
 BF_FULL_THREADS ?= 1
-BF_FULL_VL_FLAGS = $(VL_FLAGS) --threads $(BF_FULL_THREADS) $(BF_VL_SPLIT)
+BF_FULL_BLOCK := dv/bf/bf_lane_block.vlt
+BF_FULL_BLOCK_PARAMS := dv/bf/bf_lane_block_params.sv
+BF_FULL_VL_FLAGS = $(VL_FLAGS) --threads $(BF_FULL_THREADS) --hierarchical $(BF_FULL_BLOCK) \
+  --hierarchical-params-file $(BF_FULL_BLOCK_PARAMS)
+BF_FULL_VL_MAKE := OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 
 $(BUILD)/verilator/bf/top/model.status: $(BUILD)/filelists/bf_top.f $(BF_TB_DEPS)
 	@$(call vl_model,$(BF_VL_FLAGS),$<,tb_bf_top,$(BF_VL_MAKE))
@@ -98,8 +110,8 @@ $(shell mkdir -p $(dir $(BF_FULL_LIST)) && tmp=$(BF_FULL_LIST).$$$$ && \
   printf '%s\n' '-f $(BF_RTL_F)' $(BF_CHECKERS) '-f $(BF_TB_F)' > $$tmp && \
   if cmp -s $$tmp $(BF_FULL_LIST); then rm $$tmp; else mv $$tmp $(BF_FULL_LIST); fi)
 
-$(BUILD)/verilator/bf/full/model.status: $(BF_FULL_LIST) $(BF_TB_DEPS)
-	@$(call vl_model,$(BF_FULL_VL_FLAGS),$<,tb_bf_top,$(BF_VL_MAKE))
+$(BUILD)/verilator/bf/full/model.status: $(BF_FULL_LIST) $(BF_TB_DEPS) $(BF_FULL_BLOCK) $(BF_FULL_BLOCK_PARAMS)
+	@$(call vl_model,$(BF_FULL_VL_FLAGS),$<,tb_bf_top,$(BF_FULL_VL_MAKE))
 
 $(BUILD)/coverage/bf/top/model.status: $(BUILD)/filelists/bf_top.f $(BF_TB_DEPS)
 	@$(call vl_model,$(BF_VL_COVERAGE_FLAGS),$<,tb_bf_top,$(BF_VL_MAKE))
