@@ -106,6 +106,9 @@ vl_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(VL_JOBS))
 # Verilator's slower optimizations, the C++ at -O2, and X assignments to a fixed value, which
 # leave every assertion in place.
 SPEED_CASES ?= throughput_full
+# It runs about 1,000 s here, near the default limit, and the testbench's cycle watchdog catches a
+# hang, so its wall-clock limit only stops a runaway
+SPEED_TIMEOUT ?= 3600
 VL_SPEED_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -O3 --x-assign fast --x-initial unique
 VL_SPEED_MAKE := OPT_FAST=-O2 OPT_GLOBAL=-O2
 
@@ -243,7 +246,7 @@ $(BUILD)/tests/verilator/case/%.result: dv/tests/cases/%.json $(BUILD)/$(vl_buil
 
 $(SPEED_CASES:%=$(BUILD)/tests/verilator/case/%.result): $(BUILD)/tests/verilator/case/%.result: \
   dv/tests/cases/%.json $(BUILD)/speed/top/model.status $(MODEL_DEPS)
-	@$(RUN_TEST) $@ $* MODEL=$(BUILD)/speed/top/model.status \
+	@TEST_TIMEOUT=$(SPEED_TIMEOUT) $(RUN_TEST) $@ $* MODEL=$(BUILD)/speed/top/model.status \
 	  'GEN=$(call case_gen,$*,$(basename $@))' \
 	  'SIM=$(BUILD)/speed/top/obj/Vtb_top +dir=$(basename $@) $(VL_RUN)' \
 	  'CHECK=$(call case_check,$*,$(basename $@))'
