@@ -87,7 +87,8 @@ BF_VL_COVERAGE_FLAGS = $(VL_COVERAGE_FLAGS) $(BF_VL_SIZES) $(BF_VL_SPLIT)
 # Verilator 5.052 puts the block's library in place of its instances only when it is given a
 # parameter file, which it writes itself only for type parameters. The lane has none, so we pass an
 # empty file. Without it the top keeps its own copy of the lane and the library is built for
-# nothing.
+# nothing. The build fails if the top still holds a lane class, because that model would be
+# correct but several times slower.
 #
 # On a busy machine the throughput case ran longer on two model threads than on one, so the full
 # model runs on one thread and its cases run side by side instead.
@@ -112,6 +113,8 @@ $(shell mkdir -p $(dir $(BF_FULL_LIST)) && tmp=$(BF_FULL_LIST).$$$$ && \
 
 $(BUILD)/verilator/bf/full/model.status: $(BF_FULL_LIST) $(BF_TB_DEPS) $(BF_FULL_BLOCK) $(BF_FULL_BLOCK_PARAMS)
 	@$(call vl_model,$(BF_FULL_VL_FLAGS),$<,tb_bf_top,$(BF_FULL_VL_MAKE))
+	@if compgen -G '$(@D)/obj/Vtb_bf_top_pst_bf_lane__*' > /dev/null; then echo failed > $@; \
+	  echo "model $(@D): the top carries its own copy of the lane, so the lane block was not used"; fi
 
 $(BUILD)/coverage/bf/top/model.status: $(BUILD)/filelists/bf_top.f $(BF_TB_DEPS)
 	@$(call vl_model,$(BF_VL_COVERAGE_FLAGS),$<,tb_bf_top,$(BF_VL_MAKE))

@@ -42,6 +42,7 @@ and the test plan in `doc/testplan.rst`.
 ## Build and test
 
 ```
+python3 -m pip install -r dv/requirements.txt
 make -j8 lint test elab
 ```
 
@@ -50,23 +51,31 @@ simulator. The beamformer's functional cases run on a build of `pst_bf_top` with
 other sizes left full, which the case generator and checker are told with `--sizes`. A case that
 measures a figure of the full design, such as the throughput and accuracy cases, carries
 `"size": "full"` in its file and runs on 128 elements in Verilator only, on one model built for run
-time that all of them share. The tracker's `throughput_full` also runs in
-Verilator alone on a model of its own. These models and their cases start first, because they
-take longest.
+time that all of them share. The tracker's `throughput_full` also runs in Verilator alone on a
+model of its own. These models and their cases start first, because they take longest. The test
+plans say which tests run in both simulators and why.
 
-Under `make -j` every Verilator compile takes its jobs from make's job server, so builds and runs
-share the cores. A serial make gives each model `VL_JOBS` compile jobs. Each model's build time is
-printed with its tests.
+The Verilator runs of `make test` use the coverage build of each model and leave their coverage
+data, which `make coverage` merges, so under `make test coverage` no test runs twice
+(`TEST_COVERAGE=` gives plain builds). The full beamformer model verilates the lane once as a
+hierarchical block (`dv/bf/bf_lane_block.vlt`) and compiles it at -O2, so the 128 lanes share one
+library instead of carrying a copy of the lane's logic each. Under `make -j` every Verilator compile
+takes its jobs from make's job server, so builds and runs share the cores, and the simulator runs
+on one thread per job. A serial make gives each model `VL_JOBS` compile jobs. Each model's build
+time is printed with its tests.
 
-`bash .ci/run` installs the Python packages of `dv/requirements.txt` and runs `make test`,
-`make coverage`, both mutant tables, `make formal`, `make elab` and `make lint` side by side under
-one make with as many jobs as the machine has cores (`make ci-times`), then prints the wall time of
-each target. `make coverage` reports line and branch coverage and the cover points per block. Both
-blocks must reach 90 % of lines and of branches, every cover point that a test plan lists must be
-in its testbench, and each exclusion in `dv/coverage_waivers.txt` gives its reason. The beamformer
-is measured on its 16-element build, so a line that only the full size reaches would be excluded
-with that reason. On this RTL none is needed. The mutant runs take only reduced cases, never a
-full-size one.
+`bash .ci/run` installs the Python packages of `dv/requirements.txt` into a virtual environment
+under an empty home and runs `make test`, `make coverage`, both mutant tables, `make formal`,
+`make elab` and `make lint` in one make with as many jobs as the machine has cores
+(`make ci-times`), so no target's jobs wait for a slot that another target holds. It then prints
+how long after the start each target was done and the CPU time of the whole run. `make coverage`
+reports line and branch coverage and the cover points per block. Both blocks must reach 90 % of
+lines and of branches, every cover point that a test plan lists must be in its testbench, and each
+exclusion in `dv/coverage_waivers.txt` gives its reason. The beamformer is measured on its
+16-element build, so a line that only the full size reaches would be excluded with that reason. On
+this RTL none is needed. The mutant runs take only reduced cases, never a full-size one, and each
+row runs its tests in the table's order until one kills it. Every proof has a time limit, and a
+proof that is stopped by it fails.
 
 A mutant row names its file, line and the exact text of that line, and a row whose line no longer
 holds its text stops the run with its id. After an RTL change moves lines, the table is brought up
@@ -74,22 +83,23 @@ to date by `python3 scripts/mutants.py refind` (`--block bf` for the beamformer)
 row to the one line that holds its text, and fails for a text that has gone or that its file holds
 more than once. `make mutants-draw` adds rows and keeps half of the table in control logic.
 
-The figures below were measured with two jobs on a shared eight-core machine whose load stood at
-about 20, on the RTL before the lane's restructuring, so the times are upper bounds. In a clean-clone
-`bash .ci/run` on this RTL, with eight cores shared with layout runs, `make coverage` took 2,315 s,
-`make formal` 1,876 s, the tracker's mutants 1,188 s, the beamformer's 1,119 s and `make lint`
-244 s.
+@@CI
 
-| Step | Time | Measured by |
+The CPU times below were measured with `/usr/bin/time` on the same shared eight-core machine,
+whose load stood between 5 and 20, so they are upper bounds.
+
+| Step | CPU time | Measured by |
 |---|---|---|
-| Beamformer model, 16 elements, -O1 | 161 s | `make test` |
-| Its coverage build | 306 s | `make coverage` |
-| Beamformer model, 128 elements, -O1 | 632 s | `make test` |
-| One reduced beamformer case in Verilator with coverage | 3 to 10 s | `make coverage` |
-| Reduced cases `error_abort` and `backpressure`, Verilator and the simulator | 3 s and 3 s, 10 s and 6 s | `make test` |
-| Full-size cases `geom_far_lateral`, `accuracy_targets` and `full_one_angle` | 100 s, 67 s and 359 s | `make test` |
-| Full-size case `throughput` on one model thread, 499,873 cycles per frame | 2,555 s | `make test` |
-| Beamformer coverage, 33 tests with their three models, beside the `pst_corr` mutants | 564 s | `make coverage`, `make mutants` |
+| Beamformer model, 128 elements, the lane as a block at -O2 | 378 s (flat at -O1: 1,107 s) | `make test` |
+| Full-size case `throughput` on it, 499,865 cycles per frame | 1,548 s (flat at -O1: 4,939 s, at a load near 20) | `make test` |
+| Full-size cases `full_eight_angles`, `full_one_angle`, `accuracy_targets` and `geom_far_lateral` on it | 662, 88, 24 and 10 s (flat at -O1: 1,593, 287, 96 and 38 s) | `make test` |
+| Tracker model for run time, and `throughput_full` on it | 797 s and 933 s | `make test` |
+| Tracker top model with coverage, split and at -O1 | 457 s (the plain build at -Os took 583 s) | `make test` |
+| Beamformer model, 16 elements, with coverage | 252 s (plain: 214 s) | `make test` |
+| One reduced beamformer case in Verilator with coverage, and plain | 1.9 and 1.2 s (`small_one_angle`) | `make test` |
+| Beamformer mutant table, 30 rows, the simulator | 622 s (each row running all its tests: 1,260 s) | `make bf-mutants` |
+| Longest proofs, one core each: tracker write manager, read manager, peak and band | 1,035, 687, 679 and 385 s | `make formal` |
+| Lint, every build, of which the 128-element beamformer in Verilator | 227 s, 148 s | `make lint` |
 
 `make synth` (full-size synthesis and timing) and `make pnr` (layout, equivalence and gate-level
 checks) run outside CI. `make help` lists the targets. The tools behind each step and their
@@ -214,6 +224,10 @@ Each line gives the issue and its reason. Tests that fail but stay in the suite 
 - Two cover points are excluded with their reason in `dv/coverage_waivers.txt`: read
   backpressure never occurs because the band always takes fill beats, and write response
   backpressure never occurs because `pst_wdma` holds BREADY high.
+- In the tracker's testbench an access started while reset is asserted can overlap the ID read
+  that follows the reset, and the driver then allows it the wait states of that read. The
+  specification gives no wait states for an access set up during reset, so this is the testbench's
+  own rule.
 - Array utilization is derived from the cycle count of the throughput case. The arrays' busy
   cycles are not visible at the ports and are not counted.
 - Only the reduced top is laid out. At the full size `pst_norm` and `pst_peak` are laid out alone,
@@ -292,49 +306,75 @@ full size outside CI, `make pnr` lays out its units, and `make bf-mutants` runs 
 | Mutants, 30 drawn lines across the units | 27 killed, 1 proved equivalent by eqy (b01), 2 waived (b02, b19) | every one killed or proved equivalent, at most 2 waived | `make bf-mutants` |
 | Proofs at the small size | write order and once per segment over two groups and two bands with aborts and errors, completion queue never written full and nothing lost, read bursts paired and at most 16 outstanding with no address after an error, compound sums and read after write in the accumulator, walk equal to the rounded root (full width), push range check, half ownership with the token cadence and refill time, the lane's token-to-product latency, the sum unit's product-to-write latency and the seed unit's delivery window | pass | `make formal` |
 
-The throughput row was measured on the RTL with the registered distribution and the lane's
-earlier pipeline (`LANE_LATENCY` 10). On this RTL, with the lane's two added stages and the new
-walk, the full-size cases `accuracy_targets`, `full_one_angle` and `geom_far_lateral` pass with the
-same accuracy figures and every functional case passes on the 16-element build, but the
-throughput case and `full_eight_angles` had not finished when this was written. The coverage,
-layout, equivalence, gate-level, mutant and proof rows were measured on this RTL. The mutant row counts b32, drawn on this RTL, as
-killed by the write error case with the sequencer checker's new rule, which a run of b32 alone
-showed in both simulators.
+Every row was measured on this RTL, apart from the layout, equivalence and gate-level rows, which
+were measured before the lane's element index became a port (see the known issues). The synthesis
+rows come from one run of `make bf-synth`, which synthesizes the lane once and then the rest of
+the top with the 128 lanes as instances of the lane's timing model. Its method was checked on the
+16-element build, where a flat run fits:
+
+| 16 elements, slow corner | Flat | Lane models | Lane alone |
+|---|---|---|---|
+| Worst slack by synthesis | -518.6 ps | -365.6 ps | +30.4 ps |
+| Total negative slack by synthesis | -130.0 ns | -28.0 ns | 0 |
+| Worst slack by synthesis's estimate of the layout | +21 ps | +9 ps | +99 ps |
+| Worst slack in OpenSTA (pin loads, no wires) | -6,485.4 ps | +81.0 ps | +262.4 ps |
+
+The flat run's worst paths come from one distribution register that synthesis joined across the
+groups and that then drove every lane unbuffered. The lane-first run keeps each group's
+distribution registers (`make bf-synth-check` runs both).
 
 ### Release
 
-Release 1.0 of the beamformer is not made. Its full-size synthesis has not been run to its end on
-this RTL, so its timing sign-off at 575 MHz is open. Every unit closes in layout at full size, and
-its coverage and mutants, every case that ran on this RTL and every proof but the half ownership
-pass.
+Release 1.0 of the beamformer is not made, because its timing sign-off at 575 MHz is not met:
+`make bf-synth` reports -242.2 ps at the slow corner in the rest of the top (first item below).
+The lane closes alone, every unit closes in layout at full size, and every proof, case, cover
+point and mutant passes. The known issues hold no data corruption, no hang and no missing feature.
 
 ### Known issues
 
-- `make bf-synth` did not finish on this RTL. Synthesis of the full design grew to 18 GB and was
-  stopped by the operating system while other jobs shared the 24 GB machine, and a second run was
-  stopped at 11 GB for the same reason. The lane with the new walk is about 46,000 cells (`make pnr`,
-  `pnr-bf_lane`), so the full design is near 6 million cells, and the run needs the machine to
-  itself. Before the restructuring the worst paths were in the lanes (-221.6 ps). Laid out alone at
-  full size, the lane now has +281.3 ps of setup slack at the slow corner.
+- Timing at 575 MHz is not met in `make bf-synth`: the rest of the top has -242.2 ps worst slack and
+  -62.6 ns in total, with the lanes timed by their model. The ten worst endpoints are the
+  sequencer window start's products of the lateral position and the sine (`sin_q` to
+  `first_high_q` and `last_high_q`, -242.2 to -216.8 ps), the seed unit's aperture and line sines
+  (`fnum_g1` to `aperture_s25`, -224.5 ps, and `line_pos_g2` to `line_sin_part_g3`, -214.9 ps) and
+  the read manager's next element (`issue_ptr_q` to `issue_next_element_q`, -209.9 and -204.1 ps).
+  The input port `apb_paddr` has -108.3 ps. OpenSTA times the same netlist at +127.9 ps, because it
+  sees pin loads only, but synthesis's timing is the figure of record. Two rounds of pipelining of
+  these paths (registered partial products, carry-save rows with split final adds, a
+  precomputed read address) were synthesized outside this RTL: the first reached -165.0 ps (total
+  -10.9 ns), the second -206.4 ps (total -6.1 ns, 61 failing endpoints, all in one carry-save chain
+  of the window start). Neither closed, and the second made the push range proof undecided and
+  removed the lines of eight mutants, so neither is in this RTL. Synthesis builds each path only as
+  fast as its own layout estimate asks and then falls 100 to 250 ps behind its timing of record on
+  wide multiplies and carries, so each such stage must be short by construction. The APB read path
+  from `apb_paddr` cannot take a register without a wait state that the specification does not
+  allow. The lane closes only when synthesized for 0.95 of the period (`BF_LANE_AIM`), and its
+  worst paths, the weight unit's operand select and the walk's loop update, have +19.8 to +38.6 ps.
 - The walk is large. Its three residual forms with their own rises take about twice the adders of
   the compare form, and the lane grew from 23,300 to about 46,000 cells. No area budget has been set
   against it.
-- The half-ownership proof (`formal/bf_half`) fails at a helper invariant on this RTL and is listed
-  in `dv/known_issues.txt` with its reason. The half rules are asserted in every simulation.
-- The job completion bound is derived stage by stage in the architecture document. The read and
-  write managers' terms are proved. The token cadence and the half refill time are part of the
-  half-ownership proof, which fails on this RTL (above), and the seed, lane and sum terms have no
-  proof. The write order is proved for one group of one band only, because two groups
-  or two bands did not finish in five minutes, and is asserted in every simulation.
+- The half-ownership proof bounds a lane's reads of a half by its whole token pipeline (15 cycles
+  with the distribution stage and the read), while the lane drops its last prefetch at stage 9. Its
+  helpers leave no margin at 15 cycles, so one more lane stage stops the proof at elaboration with
+  its window length. It failed on the lane's two added stages only because a helper's slack was a
+  fixed number, now derived from the package's latencies. The case `small_one_angle` does not reach
+  a load that waits for a release, while `angle_counts` does.
+- The job completion bound is derived stage by stage in the architecture document. Its read and
+  write manager, lane, sum and seed terms, the token cadence and the half refill time are proved at
+  the small size. The write drain is proved for one group only, the write order for 16-sample
+  bands only (a line is then one burst), the sum unit's latency at 4 elements (one lane group) and
+  the lane's latency for its control and output gating, not its product values, which the lane
+  unit test checks.
 - The beamformer's proofs fix the lines per group at 4, because the package fixes them.
 - Two mutants are waived with their reasons in the table: b02, whose stage valid only gates data
   loads that the seed unit samples at a fixed depth, and b19, whose extra wait never binds because
   the next group's seeds take longer.
 - The counts of a job that ends in error or abort depend on when it stopped, so the tests check
   them only against the whole job's counts.
-- The testbench's APB driver leaves an idle cycle between accesses, so the push wait state that
-  follows a staging write directly is checked only by the top checker's assertion and its proof, not
-  in a top-level case.
 - A unit laid out alone gives its neighbours 20 % of the cycle at its ports, with port delays counted
   from one of its own flops once the clock tree is built. The wires between units, and across the
-  128-lane array, are not laid out together.
+  128-lane array, are not laid out together. The lane's timing model has fixed setup times and no
+  wire load inside, so the top's checks at the lane boundary are a little optimistic, and before
+  layout some lane inputs arrive later than the lane's constraints assume (`csr_unit_start` at
+  1,100.9 ps against 200 ps), which the top's own timing still checks through the model.
+@@LAYOUT
