@@ -4,7 +4,10 @@ SHELL := bash
 .SHELLFLAGS := -eu -o pipefail -c
 .DEFAULT_GOAL := all
 .DELETE_ON_ERROR:
-.SECONDARY:
+# No file is intermediate, so none is deleted, and make takes each result in its listed order. With
+# every file secondary instead, a result whose model was already built waited until the end of
+# make's walk, which left the full-size cases to run last.
+.NOTINTERMEDIATE:
 .SECONDEXPANSION:
 MAKEFLAGS += --no-builtin-rules
 export PYTHONDONTWRITEBYTECODE := 1

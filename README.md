@@ -306,8 +306,11 @@ full size outside CI, `make pnr` lays out its units, and `make bf-mutants` runs 
 | Mutants, 30 drawn lines across the units | 27 killed, 1 proved equivalent by eqy (b01), 2 waived (b02, b19) | every one killed or proved equivalent, at most 2 waived | `make bf-mutants` |
 | Proofs at the small size | write order and once per segment over two groups and two bands with aborts and errors, completion queue never written full and nothing lost, read bursts paired and at most 16 outstanding with no address after an error, compound sums and read after write in the accumulator, walk equal to the rounded root (full width), push range check, half ownership with the token cadence and refill time, the lane's token-to-product latency, the sum unit's product-to-write latency and the seed unit's delivery window | pass | `make formal` |
 
-Every row was measured on this RTL, apart from the layout, equivalence and gate-level rows, which
-were measured before the lane's element index became a port (see the known issues). The synthesis
+Every row was measured on this RTL. Of the layout, equivalence and gate-level rows, the lane's
+layout (+329.2 and +870.1 ps setup, +20.1 and +18.0 ps hold at WC and BC, 46,537 cells, 0 DRC, 0
+unrouted), the equivalence of its routed netlist and of the reduced top's synthesized netlist, and
+the reduced top's case and reset from X were run again after the lane's element index became a
+port, and the other units, whose RTL did not change, were not. The synthesis
 rows come from one run of `make bf-synth`, which synthesizes the lane once and then the rest of
 the top with the 128 lanes as instances of the lane's timing model. Its method was checked on the
 16-element build, where a flat run fits:
@@ -377,4 +380,3 @@ point and mutant passes. The known issues hold no data corruption, no hang and n
   wire load inside, so the top's checks at the lane boundary are a little optimistic, and before
   layout some lane inputs arrive later than the lane's constraints assume (`csr_unit_start` at
   1,100.9 ps against 200 ps), which the top's own timing still checks through the model.
-@@LAYOUT
