@@ -613,8 +613,15 @@ ci-times:
 	@rm -rf $(CI_DIR)
 	@mkdir -p $(CI_DIR)
 	@date +%s > $(CI_DIR)/start
-	@code=0; $(MAKE) --no-print-directory -k ci-marks || code=$$?; \
+	@code=0; $(MAKE) --no-print-directory -k ci-first || code=$$?; \
+	$(MAKE) --no-print-directory -k ci-marks || code=$$?; \
 	$(MAKE) --no-print-directory ci-report; exit $$code
+
+# The models of the full-size cases are built before anything else. Under -j, make starts jobs in
+# the order it walks the goals and comes back to a result whose model was still building only
+# after it has walked every other goal, so the longest cases would otherwise start near the end.
+ci-first: $(if $(filter test,$(CI_TARGETS)),$(patsubst %,$(BUILD)/%/model.status,\
+  $(if $(BF_FULL_RESULTS),verilator/bf/full) $(if $(SPEED_RESULTS),speed/top)))
 
 ci-marks: $(CI_TARGETS:%=$(CI_DIR)/%.done)
 
@@ -656,4 +663,4 @@ clean:
 FORCE:
 
 .PHONY: all help lint elab test model-test coverage formal synth bf-synth bf-synth-check $(PHONY_PNR) mutants mutants-draw \
-  bf-mutants bf-mutants-draw ci-times ci-marks ci-report clean FORCE
+  bf-mutants bf-mutants-draw ci-times ci-first ci-marks ci-report clean FORCE
