@@ -2,9 +2,9 @@
 //
 // For each axis in turn we form D = 2 x c0 - cm - cp and F = cp - cm, then divide abs(F) x 2^14
 // by D for a 15-bit quotient and round it to 2^-10 sample. An edge axis or D = 0 skips the
-// divider and gives 0. The inputs must hold from the start pulse until the done pulse. The axis is
-// selected, its differences c0 - cm and c0 - cp formed, then D and F, and then abs(F), one step
-// per cycle, so no cycle holds more than one carry chain.
+// divider and gives 0. The inputs must hold from the start pulse until the done pulse. D, F and
+// -F are each added straight from the selected lane values, the lower halves and their carries in
+// one cycle and the upper halves in the next, so each of those cycles holds half a carry chain.
 module pst_peak_fit
   import pst_pkg::LANE_W, pst_pkg::DISP_FRAC;
 #(
@@ -26,12 +26,14 @@ module pst_peak_fit
   localparam int unsigned FIT_FRAC = 14;
   localparam int unsigned QUOTIENT_W = FIT_FRAC + 1;
   localparam int unsigned ROUND_SHIFT = FIT_FRAC + 1 - DISP_FRAC;
+  localparam int unsigned LOW_W = CURVE_W / 2;
+  localparam int unsigned HIGH_W = CURVE_W - LOW_W;
 
   typedef enum logic [2:0] {
     FIT_IDLE,
     FIT_SELECT,
-    FIT_DIFFERENCE,
-    FIT_CURVE,
+    FIT_LOW,
+    FIT_HIGH,
     FIT_SETUP,
     FIT_START,
     FIT_DIVIDE
@@ -43,10 +45,23 @@ module pst_peak_fit
   logic signed [    LANE_W-1:0] center_q;
   logic signed [    LANE_W-1:0] minus_q;
   logic signed [    LANE_W-1:0] plus_q;
-  logic signed [   CURVE_W-1:0] rise_q;
-  logic signed [   CURVE_W-1:0] fall_q;
-  logic signed [   CURVE_W-1:0] curvature_q;
-  logic signed [   CURVE_W-1:0] slope_q;
+  logic        [   CURVE_W-1:0] minus_wide;
+  logic        [   CURVE_W-1:0] plus_wide;
+  logic        [   CURVE_W-1:0] twice_center;
+  logic        [   CURVE_W-1:0] partial_sum;
+  logic        [   CURVE_W-1:0] partial_carry;
+  logic        [     LOW_W-1:0] curvature_low_q;
+  logic        [    HIGH_W-1:0] curvature_high_q;
+  logic                         curvature_carry_q;
+  logic        [     LOW_W-1:0] slope_low_q;
+  logic        [    HIGH_W-1:0] slope_high_q;
+  logic                         slope_carry_q;
+  logic        [     LOW_W-1:0] negated_low_q;
+  logic        [    HIGH_W-1:0] negated_high_q;
+  logic                         negated_carry_q;
+  logic        [   CURVE_W-1:0] curvature;
+  logic        [   CURVE_W-1:0] slope;
+  logic        [   CURVE_W-1:0] negated;
   logic        [ DIVISOR_W-1:0] divisor_q;
   logic        [ DIVISOR_W-1:0] dividend_q;
   logic                         negative_q;
@@ -55,10 +70,21 @@ module pst_peak_fit
   logic                         divider_done;
   logic        [QUOTIENT_W-1:0] quotient;
   logic        [  OFFSET_W-1:0] offset_magnitude;
-  logic signed [  OFFSET_W-1:0] offset_q         [2];
+  logic signed [  OFFSET_W-1:0] offset_q          [2];
   logic signed [  OFFSET_W-1:0] offset_fitted;
 
-  // D and F of the current axis, as (c0 - cm) + (c0 - cp) and (c0 - cm) - (c0 - cp)
+  // Lower half of a sum with a carry in, and the carry out on top
+  function automatic logic [LOW_W:0] add_low(input logic [LOW_W-1:0] left,
+                                             input logic [LOW_W-1:0] right, input logic carry);
+    return {1'b0, left} + {1'b0, right} + (LOW_W + 1)'(carry);
+  endfunction
+
+  function automatic logic [HIGH_W-1:0] add_high(input logic [HIGH_W-1:0] left,
+                                                 input logic [HIGH_W-1:0] right, input logic carry);
+    return left + right + HIGH_W'(carry);
+  endfunction
+
+  // Lane values of the current axis
   always_ff @(posedge clk) begin
     if (state_q == FIT_SELECT) begin
       center_q <= peak_fit_center;
@@ -67,26 +93,59 @@ module pst_peak_fit
     end
   end
 
+  assign minus_wide = CURVE_W'(minus_q);
+  assign plus_wide = CURVE_W'(plus_q);
+
+  // D = 2 x c0 + ~cm + ~cp + 2 in carry-save form. One of the two ones fills the free low bit of
+  // the carry word and the other is the carry into the lower half.
+  assign twice_center = CURVE_W'(center_q) << 1;
+  assign partial_sum = twice_center ^ ~minus_wide ^ ~plus_wide;
+  assign partial_carry = {
+    (twice_center[CURVE_W-2:0] & ~minus_wide[CURVE_W-2:0])
+        | (twice_center[CURVE_W-2:0] & ~plus_wide[CURVE_W-2:0])
+        | (~minus_wide[CURVE_W-2:0] & ~plus_wide[CURVE_W-2:0]),
+    1'b1
+  };
+
+  // Lower halves of D, F = cp + ~cm + 1 and -F = cm + ~cp + 1
   always_ff @(posedge clk) begin
-    if (state_q == FIT_DIFFERENCE) begin
-      rise_q <= CURVE_W'(center_q) - CURVE_W'(minus_q);
-      fall_q <= CURVE_W'(center_q) - CURVE_W'(plus_q);
+    if (state_q == FIT_LOW) begin
+      {curvature_carry_q, curvature_low_q} <= add_low(
+          partial_sum[LOW_W-1:0], partial_carry[LOW_W-1:0], 1'b1
+      );
+      {slope_carry_q, slope_low_q} <= add_low(plus_wide[LOW_W-1:0], ~minus_wide[LOW_W-1:0], 1'b1);
+      {negated_carry_q, negated_low_q} <= add_low(
+          minus_wide[LOW_W-1:0], ~plus_wide[LOW_W-1:0], 1'b1
+      );
     end
   end
 
+  // Upper halves
   always_ff @(posedge clk) begin
-    if (state_q == FIT_CURVE) begin
-      curvature_q <= rise_q + fall_q;
-      slope_q     <= rise_q - fall_q;
+    if (state_q == FIT_HIGH) begin
+      curvature_high_q <= add_high(
+          partial_sum[CURVE_W-1:LOW_W], partial_carry[CURVE_W-1:LOW_W], curvature_carry_q
+      );
+      slope_high_q <= add_high(
+          plus_wide[CURVE_W-1:LOW_W], ~minus_wide[CURVE_W-1:LOW_W], slope_carry_q
+      );
+      negated_high_q <= add_high(
+          minus_wide[CURVE_W-1:LOW_W], ~plus_wide[CURVE_W-1:LOW_W], negated_carry_q
+      );
     end
   end
 
+  assign curvature = {curvature_high_q, curvature_low_q};
+  assign slope     = {slope_high_q, slope_low_q};
+  assign negated   = {negated_high_q, negated_low_q};
+
+  // Divider operands, abs(F) taken as F or -F by the sign of F
   always_ff @(posedge clk) begin
     if (state_q == FIT_SETUP) begin
-      divisor_q  <= DIVISOR_W'(curvature_q);
-      dividend_q <= DIVISOR_W'(slope_q[CURVE_W-1] ? -slope_q : slope_q);
-      negative_q <= slope_q[CURVE_W-1];
-      skip_q     <= peak_fit_edge[axis_q] || curvature_q == '0;
+      divisor_q  <= DIVISOR_W'(curvature);
+      dividend_q <= DIVISOR_W'(slope[CURVE_W-1] ? negated : slope);
+      negative_q <= slope[CURVE_W-1];
+      skip_q     <= peak_fit_edge[axis_q] || curvature == '0;
     end
   end
 
@@ -125,12 +184,12 @@ module pst_peak_fit
           end
         end
         FIT_SELECT: begin
-          state_q <= FIT_DIFFERENCE;
+          state_q <= FIT_LOW;
         end
-        FIT_DIFFERENCE: begin
-          state_q <= FIT_CURVE;
+        FIT_LOW: begin
+          state_q <= FIT_HIGH;
         end
-        FIT_CURVE: begin
+        FIT_HIGH: begin
           state_q <= FIT_SETUP;
         end
         FIT_SETUP: begin
