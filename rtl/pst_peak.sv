@@ -100,6 +100,7 @@ module pst_peak
   logic          [        ROW_W-1:0] fit_row_q;
   logic          [        COL_W-1:0] fit_col_q;
   logic signed   [       LANE_W-1:0] fit_center_q;
+  logic signed   [        NCC_W-1:0] fit_ncc_q;
   logic signed   [       LANE_W-1:0] fit_minus_q       [         2];
   logic signed   [       LANE_W-1:0] fit_plus_q        [         2];
   logic          [              1:0] fit_edge_q;
@@ -254,6 +255,11 @@ module pst_peak
     end
   end
 
+  // Peak NCC rounded and saturated at the hand-off, so that the record's valid bit waits on the
+  // threshold compare alone
+  assign ncc_rounded = (best_value + $signed(LANE_W'(1 << (NCC_SHIFT - 1)))) >>> NCC_SHIFT;
+  assign ncc = (ncc_rounded > LANE_W'(NCC_MAX)) ? NCC_MAX : NCC_W'(ncc_rounded);
+
   // Fit stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -278,6 +284,7 @@ module pst_peak
       fit_row_q <= best_row;
       fit_col_q <= best_col;
       fit_center_q <= best_value;
+      fit_ncc_q <= ncc;
       fit_minus_q[0] <= neighbour_q[0];
       fit_plus_q[0] <= neighbour_q[1];
       fit_minus_q[1] <= neighbour_q[2];
@@ -301,8 +308,6 @@ module pst_peak
   );
 
   // Record
-  assign ncc_rounded = (fit_center_q + $signed(LANE_W'(1 << (NCC_SHIFT - 1)))) >>> NCC_SHIFT;
-  assign ncc = (ncc_rounded > LANE_W'(NCC_MAX)) ? NCC_MAX : NCC_W'(ncc_rounded);
   assign axial = ((DISP_W'(fit_col_q) - DISP_W'(COL_CENTER)) << DISP_FRAC) + DISP_W'(fit_offset[0]);
   assign lateral = ((DISP_W'(fit_row_q) - DISP_W'(ROW_CENTER)) << DISP_FRAC)
                    + DISP_W'(fit_offset[1]);
@@ -316,8 +321,8 @@ module pst_peak
     record.data.zero_energy  = fit_zero_energy_q;
     record.data.lateral_edge = fit_edge_q[1];
     record.data.axial_edge   = fit_edge_q[0];
-    record.data.valid        = !flagged && ncc >= $signed(csr_unit_job.threshold);
-    record.data.ncc          = ncc;
+    record.data.valid        = !flagged && fit_ncc_q >= $signed(csr_unit_job.threshold);
+    record.data.ncc          = fit_ncc_q;
     record.data.lateral      = lateral;
     record.data.axial        = axial;
   end
