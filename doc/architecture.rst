@@ -147,6 +147,17 @@ best and taken if it ranks higher. Only that last compare drives its own select 
 because a beat arrives in every cycle and the loop cannot be cut. The result is final four cycles
 after the last beat of the point.
 
+The fit takes one axis at a time, and both axes share the divider. For an axis we register c0, cm
+and cp, and form D = 2 × c0 - cm - cp, F = cp - cm and -F straight from them. One row of full
+adders first reduces the three terms of D (2 × c0, ~cm and ~cp) to a sum word and a carry word. The
+two ones that complete the negations go into the free low bit of the carry word and into the carry
+of the lower half, so D, F and -F are all plain sums of two words. Each is added in 12-bit halves,
+the lower half and its carry in one cycle and the upper half in the next. The cycle after that takes
+abs(F) as F or -F by the sign of F and tests D for zero. The divider then delivers one quotient bit
+every two cycles, with its subtraction split into halves in the same way. The record's peak NCC is
+rounded and saturated when the point enters the fit, so the valid bit waits only on the threshold
+compare when the record is loaded.
+
 Records and ordering
 --------------------
 
