@@ -6,7 +6,8 @@
 // slice and nothing else. Read beats are registered, matched by RID against the bursts of their
 // stream, and passed through a small buffer to the band. After an error response or an abort, no
 // new address is issued, a burst still waiting in the spare entry is dropped, and every remaining
-// beat is counted and dropped until the outstanding bursts have all returned.
+// beat is counted and dropped until the outstanding bursts have all returned. The stop flag and
+// the burst-info pushes are flops of their own, so the read register never reaches the address side.
 module pst_rdma #(
     parameter int unsigned AXI_ID_W = pst_pkg::AXI_ID_W
 ) (
@@ -81,7 +82,8 @@ module pst_rdma #(
   } fill_beat_t;
 
   // Error and abort
-  logic                            discard_q;
+  logic                            stop_q;
+  logic                            error_next;
   logic                            error_now;
   logic                            stop_now;
   logic                            job_clear;
@@ -120,8 +122,8 @@ module pst_rdma #(
   logic                            burst_done;
 
   // Burst bookkeeping per stream
-  burst_info_t                     info_push_data;
-  logic        [      STREAMS-1:0] info_push;
+  logic        [      STREAMS-1:0] info_push_q;
+  burst_info_t                     info_push_data_q;
   // Read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [      STREAMS-1:0] info_valid;
@@ -157,16 +159,18 @@ module pst_rdma #(
   assign job_clear = csr_unit_start;
 
   // Error and abort
-  assign error_now = r_valid_s1 && (r_resp_s1 != RESP_OKAY);
-  assign stop_now  = discard_q || error_now || csr_unit_abort;
+  // stop_q is high from the cycle of the error pulse until the next start, exactly as an error
+  // flag ORed with the pulse would be. It is formed from the ports a cycle ahead to keep the read
+  // register and its response compare off the address grant and the queue clears.
+  assign error_next = r_accept && (axi_rresp != RESP_OKAY);
+  assign error_now  = r_valid_s1 && (r_resp_s1 != RESP_OKAY);
+  assign stop_now   = stop_q || csr_unit_abort;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      discard_q <= 1'b0;
-    end else if (job_clear) begin
-      discard_q <= 1'b0;
-    end else if (error_now || csr_unit_abort) begin
-      discard_q <= 1'b1;
+      stop_q <= 1'b0;
+    end else begin
+      stop_q <= error_next || (!job_clear && (stop_q || csr_unit_abort));
     end
   end
 
@@ -220,17 +224,16 @@ module pst_rdma #(
         .clk       (clk),
         .rst_n     (rst_n),
         .fifo_clear(job_clear),
-        .push_valid(info_push[stream]),
+        .push_valid(info_push_q[stream]),
         .push_ready(info_ready_unused[stream]),
-        .push_data (info_push_data),
+        .push_data (info_push_data_q),
         .pop_valid (info_valid[stream]),
         .pop_ready (info_pop[stream]),
         .pop_data  (info_head[stream]),
         .fifo_count(info_count_unused[stream])
     );
 
-    assign info_push[stream] = ar_out_load && (ar_offer.stream == stream[0]);
-    assign info_pop[stream]  = r_valid_s1 && r_burst_last_s1 && (r_stream_s1 == stream[0]);
+    assign info_pop[stream] = r_valid_s1 && r_burst_last_s1 && (r_stream_s1 == stream[0]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -272,7 +275,6 @@ module pst_rdma #(
   assign ar_offer       = ar_spare_valid_q ? ar_spare_q : ar_grant_burst;
   assign ar_out_free    = !arvalid_q || axi_arready;
   assign ar_out_load    = ar_offer_valid && ar_out_free;
-  assign info_push_data = ar_offer.info;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -296,6 +298,26 @@ module pst_rdma #(
       araddr_q <= ar_offer.addr;
       arlen_q  <= ar_offer.info.len;
       arid_q   <= ar_offer.stream;
+    end
+  end
+
+  // Burst info push
+  // The info of a burst enters its stream's queue a cycle after the burst loads the AR register,
+  // to keep ARREADY and the grant off the queue pointers. Its first beat is taken two cycles after
+  // that load at the earliest and reaches the read register a cycle later, so the entry is in
+  // place by then. The pending push is part of issued_q, which keeps the queue from overflowing.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      info_push_q <= '0;
+    end else begin
+      info_push_q[0] <= ar_out_load && !ar_offer.stream;
+      info_push_q[1] <= ar_out_load && ar_offer.stream;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_out_load) begin
+      info_push_data_q <= ar_offer.info;
     end
   end
 
