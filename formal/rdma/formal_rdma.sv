@@ -453,6 +453,7 @@ module formal_rdma
   logic        [        2:0] info_write      [         2];
   logic        [        1:0] info_push_ready;
   logic        [        1:0] info_pop_valid;
+  logic        [        1:0] info_pending;
   burst_info_t               info_entry      [         2] [INFO_DEPTH];
   logic        [        3:0] beat_index      [         2];
   logic        [        2:0] beat_count;
@@ -493,6 +494,7 @@ module formal_rdma
     assign info_write[stream]      = u_rdma.g_stream[stream].u_burst_info.write_ptr_q;
     assign info_push_ready[stream] = u_rdma.g_stream[stream].u_burst_info.push_ready_q;
     assign info_pop_valid[stream]  = u_rdma.g_stream[stream].u_burst_info.pop_valid_q;
+    assign info_pending[stream]    = u_rdma.info_push_q[stream];
     for (genvar slot = 0; slot < INFO_DEPTH; slot++) begin : g_info
       assign info_entry[stream][slot] = burst_info_t'(u_rdma.g_stream[stream].u_burst_info.mem_q[
           info_read[stream] + 3'(slot)]);
@@ -579,7 +581,7 @@ module formal_rdma
 
   always_ff @(posedge clk) begin
     if (!init_q) begin
-      assert (u_rdma.discard_q == stopped_q);
+      assert (u_rdma.stop_q == (stopped_q || bad_beat_q));
       // The error output is formed from the read register, and it must equal the error of the
       // handshake a cycle earlier, which is what bad_beat_q holds
       assert (rdma_csr_error == bad_beat_q);
@@ -598,7 +600,7 @@ module formal_rdma
         assert (!u_rdma.fill_valid_q && beat_count == '0);
         for (int stream = 0; stream < 2; stream++) begin
           assert (line_count[stream] == '0 && !calc_s1[stream] && !calc_s2[stream]);
-          assert (!bursting[stream] && info_count[stream] == '0);
+          assert (!bursting[stream] && info_count[stream] == '0 && !info_pending[stream]);
           assert (ar_count_q[stream] == '0 && ar_done_q[stream] == '0);
           assert (r_count_q[stream] == '0 && req_count_q[stream] == '0);
         end
@@ -636,7 +638,9 @@ module formal_rdma
         assert (6'(granted[0] - finished[0]) + 6'(granted[1] - finished[1])
                 <= 6'(AXI_READ_OUTSTANDING));
         assert (u_rdma.issued_q == 4'((granted[0] - finished[0]) + (granted[1] - finished[1])));
-        assert (32'(u_rdma.issued_q) == 32'(info_count[0]) + 32'(info_count[1]) + 32'(spare_valid));
+        assert (32'(u_rdma.issued_q) == 32'(info_count[0]) + 32'(info_count[1]) + 32'(spare_valid)
+                + 32'(info_pending[0]) + 32'(info_pending[1]));
+        assert (!(info_pending[0] && info_pending[1]));
         assert (u_rdma.issued_q <= 4'(AXI_READ_OUTSTANDING));
         if (spare_valid) begin
           assert (u_rdma.arvalid_q && !stopped_q);
@@ -654,7 +658,16 @@ module formal_rdma
           assert ((r_count_q[stream] >> BURST_SHIFT) <= TAG_W'(ar_done_q[stream]));
           assert (r_count_q[stream] <= TAG_W'(ar_done_q[stream]) << BURST_SHIFT);
           assert (beat_index[stream] == 4'(counted[stream] & TAG_W'(BURST_BEATS - 1)));
-          assert (info_count[stream] == 4'(loaded[stream] - finished[stream]));
+          assert (info_count[stream]
+                  == 4'(loaded[stream] - finished[stream] - 5'(info_pending[stream])));
+          // A pending push belongs to the burst at the port, which has not been taken yet
+          if (info_pending[stream]) begin
+            assert (u_rdma.arvalid_q && u_rdma.arid_q == stream[0]);
+            assert (ar_done_q[stream] == loaded[stream] - 5'd1);
+            assert (u_rdma.info_push_data_q.len == 4'(BURST_BEATS - 1));
+            assert (u_rdma.info_push_data_q.line_last
+                    == (((loaded[stream] - 5'd1) & 5'(LINE_BURSTS - 1)) == 5'(LINE_BURSTS - 1)));
+          end
           for (int slot = 0; slot < INFO_DEPTH; slot++) begin
             if (4'(slot) < info_count[stream]) begin
               assert (info_entry[stream][slot].len == 4'(BURST_BEATS - 1));
