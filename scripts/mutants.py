@@ -6,6 +6,7 @@ import concurrent.futures
 import csv
 import os
 import re
+import select
 import shutil
 import subprocess
 import sys
@@ -440,23 +441,33 @@ class Slots:
         pipe = re.search(r"--jobserver-auth=(\d+),(\d+)", flags)
         try:
             if fifo:
-                self.read_fd = self.write_fd = os.open(fifo.group(1), os.O_RDWR)
+                self.read_fd = self.write_fd = os.open(fifo.group(1), os.O_RDWR | os.O_NONBLOCK)
             elif pipe:
-                self.read_fd, self.write_fd = int(pipe.group(1)), int(pipe.group(2))
-                os.fstat(self.read_fd)
-                os.fstat(self.write_fd)
+                os.fstat(int(pipe.group(2)))
+                self.read_fd = os.open(f"/proc/self/fd/{pipe.group(1)}", os.O_RDONLY | os.O_NONBLOCK)
+                self.write_fd = int(pipe.group(2))
         except OSError:
             self.read_fd = self.write_fd = None
         self.shared = self.read_fd is not None
         self.count = threading.Semaphore(jobs)
 
     def take(self):
+        # A worker waits for the own slot and a token at once. Blocked on the job server alone, two
+        # scripts under make -j2 each held a slot, left it idle and waited for the other's.
         self.count.acquire()
-        with self.lock:
-            if self.own_free or not self.shared:
-                self.own_free = False
-                return b""
-        return os.read(self.read_fd, 1)
+        while True:
+            with self.lock:
+                if self.own_free or not self.shared:
+                    self.own_free = False
+                    return b""
+            ready, _, _ = select.select([self.read_fd], [], [], 0.2)
+            if ready:
+                try:
+                    token = os.read(self.read_fd, 1)
+                except BlockingIOError:
+                    continue
+                if token:
+                    return token
 
     def give(self, token):
         if token:
