@@ -211,17 +211,18 @@ $(BUILD)/filelists/top.f: FORCE
 $(BUILD)/verilator/unit/%/model.status: $(TB_DEPS) $$(wildcard dv/unit/$$*/*)
 	@$(call vl_model,$(VL_FLAGS),dv/unit/$*/tb.f,tb_$*)
 
-$(BUILD)/coverage/unit/%/model.status: $(TB_DEPS) $$(wildcard dv/unit/$$*/*)
-	@$(call vl_model,$(VL_COVERAGE_FLAGS),dv/unit/$*/tb.f,tb_$*)
-
 $(BUILD)/verilator/top/model.status: $(BUILD)/filelists/top.f $(TB_DEPS)
 	@$(call vl_model,$(VL_FLAGS),$<,tb_top)
 
-# The coverage build of the top has functions so large that at the default -Os it took longer than
-# the plain build several times over, so it is split into small functions and compiled at -O1,
-# its run-once code at -O0, as the beamformer's models are
+# The coverage builds of the top and of the tracker's units have functions so large that at the
+# default -Os they took longer than the plain builds several times over (the norm and peak unit
+# test's model 1,294 s in a two-core CI run), so they are split into small functions and compiled at -O1, their
+# run-once code at -O0, as the beamformer's models are
 VL_TOP_COVERAGE_FLAGS := $(VL_COVERAGE_FLAGS) --output-split-cfuncs 800
 VL_TOP_COVERAGE_MAKE := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+$(BUILD)/coverage/unit/%/model.status: $(TB_DEPS) $$(wildcard dv/unit/$$*/*)
+	@$(call vl_model,$(VL_TOP_COVERAGE_FLAGS),dv/unit/$*/tb.f,tb_$*,$(VL_TOP_COVERAGE_MAKE))
 
 $(BUILD)/coverage/top/model.status: $(BUILD)/filelists/top.f $(TB_DEPS)
 	@$(call vl_model,$(VL_TOP_COVERAGE_FLAGS),$<,tb_top,$(VL_TOP_COVERAGE_MAKE))
