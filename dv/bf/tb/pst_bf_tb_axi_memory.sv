@@ -89,6 +89,13 @@ module pst_bf_tb_axi_memory
   int read_errors_given = 0;
   int write_errors_given = 0;
 
+  // Cycle up to which each channel is held off: no AR, AW or W ready, no R beat, no B response
+  longint unsigned ar_blocked_until = 0;
+  longint unsigned r_blocked_until = 0;
+  longint unsigned aw_blocked_until = 0;
+  longint unsigned w_blocked_until = 0;
+  longint unsigned b_blocked_until = 0;
+
   // One write response can be held back until the testbench releases it, so that its handshake
   // lands in a cycle of the testbench's choosing
   longint unsigned hold_address = 0;
@@ -225,13 +232,15 @@ module pst_bf_tb_axi_memory
         tb_progress();
 
       // Address and data readies
-      axi_arready <= read_queue.size() < READ_OUTSTANDING_MAX && !stall();
-      axi_awready <= !stall();
-      axi_wready  <= !stall();
+      axi_arready <= read_queue.size() < READ_OUTSTANDING_MAX && !stall() &&
+          cycle + 1 >= ar_blocked_until;
+      axi_awready <= !stall() && cycle + 1 >= aw_blocked_until;
+      axi_wready  <= !stall() && cycle + 1 >= w_blocked_until;
 
       // Read data, held while RREADY is low. An accepted beat has already advanced the head above.
       if (!(axi_rvalid && !axi_rready)) begin
-        if (read_queue.size() > 0 && cycle + 1 >= read_queue[0].ready_cycle && !stall()) begin
+        if (read_queue.size() > 0 && cycle + 1 >= read_queue[0].ready_cycle &&
+            cycle + 1 >= r_blocked_until && !stall()) begin
           beat_address = longint'(read_queue[0].address) + 16 * longint'(read_queue[0].done);
           beat_error   = take_error(read_error_addresses, beat_address, 16);
           if (beat_error) begin
@@ -261,7 +270,8 @@ module pst_bf_tb_axi_memory
           if (release_held && cycle + 1 < response_queue[0].ready_cycle)
             tb_fail("held write response released before its latency passed");
           release_held = 0;
-        end else if (response_queue.size() > 0 && cycle + 1 >= response_queue[0].ready_cycle && !stall()) begin
+        end else if (response_queue.size() > 0 && cycle + 1 >= response_queue[0].ready_cycle &&
+                     cycle + 1 >= b_blocked_until && !stall()) begin
           axi_bvalid <= 1;
           axi_bresp  <= response_queue[0].error ? RESP_SLVERR : RESP_OKAY;
           if (response_queue[0].error) write_errors_given++;
@@ -272,6 +282,18 @@ module pst_bf_tb_axi_memory
       end
     end
   end
+
+  // Hold one channel off for the given cycles from the next one
+  function automatic void block_channel(string channel, longint unsigned cycles);
+    case (channel)
+      "ar": ar_blocked_until = cycle + 1 + cycles;
+      "r": r_blocked_until = cycle + 1 + cycles;
+      "aw": aw_blocked_until = cycle + 1 + cycles;
+      "w": w_blocked_until = cycle + 1 + cycles;
+      "b": b_blocked_until = cycle + 1 + cycles;
+      default: tb_fail($sformatf("no AXI channel '%s' to block", channel));
+    endcase
+  endfunction
 
   // Hold the response of the next write burst to this address
   function automatic void hold_write(longint unsigned address);

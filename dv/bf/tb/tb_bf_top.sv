@@ -75,6 +75,7 @@ module tb_bf_top
   int script_numbers[$];
   int completions_fd;
   int timing_fd;
+  int traffic_fd = 0;
   longint unsigned watchdog_cycles = WATCHDOG_CYCLES;
   longint unsigned command_limit = WATCHDOG_CYCLES;
   string command_text = "none";
@@ -89,6 +90,10 @@ module tb_bf_top
   longint unsigned held_cycle = 0;
   longint unsigned ar_handshakes = 0;
   longint unsigned aw_handshakes = 0;
+  longint unsigned r_handshakes = 0;
+  longint unsigned w_handshakes = 0;
+  longint unsigned b_handshakes = 0;
+  longint unsigned completions_logged = 0;
 
   // The aimed write response's cycle, the completion's posting after it and the first AR after a
   // job's start condition, the latter two measured by the calibrate commands
@@ -258,6 +263,10 @@ module tb_bf_top
     if (axi_bvalid === 1'b1 && axi_bready === 1'b1 && u_memory.held_presented) held_cycle = tb_cycle;
     if (axi_arvalid === 1'b1 && axi_arready === 1'b1) ar_handshakes++;
     if (axi_awvalid === 1'b1 && axi_awready === 1'b1) aw_handshakes++;
+    if (axi_rvalid === 1'b1 && axi_rready === 1'b1) r_handshakes++;
+    if (axi_wvalid === 1'b1 && axi_wready === 1'b1) w_handshakes++;
+    if (axi_bvalid === 1'b1 && axi_bready === 1'b1) b_handshakes++;
+    log_traffic();
     arvalid_q = axi_arvalid;
     irq_q = irq;
     if (pst_bf_probe_pkg::token_cycles != last_token_cycles) begin
@@ -274,6 +283,22 @@ module tb_bf_top
               u_memory.pending()
               ));
   end
+
+  // Every read and write address in handshake order, with each posted completion and each reset,
+  // for the checker's traffic rules
+  function automatic void log_traffic();
+    if (traffic_fd == 0) return;
+    if (axi_arvalid === 1'b1 && axi_arready === 1'b1)
+      $fdisplay(traffic_fd, "ar %h %0d %0d", axi_araddr, axi_arlen, tb_cycle);
+    if (axi_awvalid === 1'b1 && axi_awready === 1'b1)
+      $fdisplay(traffic_fd, "aw %h %0d %0d", axi_awaddr, axi_awlen, tb_cycle);
+    if (pst_bf_probe_pkg::completions != completions_logged) begin
+      completions_logged = pst_bf_probe_pkg::completions;
+      $fdisplay(traffic_fd, "done %0d", tb_cycle);
+    end
+  endfunction
+
+  always @(negedge rst_n) if (traffic_fd != 0) $fdisplay(traffic_fd, "reset %0d", tb_cycle);
 
   function automatic string base_name(string path);
     int last = path.len() - 1;
@@ -618,6 +643,37 @@ module tb_bf_top
     end
   endtask
 
+  // irq two cycles after the last access took effect, when it shows that access's outcome
+  task automatic expect_irq(input logic level);
+    @(posedge clk);
+    @(posedge clk);
+    @(negedge clk);
+    if (irq !== level) script_fail($sformatf("irq %b, expected %b", irq, level));
+  endtask
+
+  function automatic longint unsigned channel_handshakes(string channel);
+    case (channel)
+      "ar": return ar_handshakes;
+      "r": return r_handshakes;
+      "aw": return aw_handshakes;
+      "w": return w_handshakes;
+      "b": return b_handshakes;
+      default: script_fail("the channel must be ar, r, aw, w or b");
+    endcase
+    return 0;
+  endfunction
+
+  // Hold an AXI channel off once count more of its handshakes have happened
+  task automatic block_channel(input string channel, input longint unsigned count,
+                               input longint unsigned cycles);
+    longint unsigned start = tb_cycle;
+    longint unsigned target = channel_handshakes(channel) + count;
+    while (channel_handshakes(channel) < target)
+      wait_event_cycle(start, $sformatf("%0d %s handshakes", count, channel));
+    u_memory.block_channel(channel, cycles);
+    tb_info($sformatf("%s channel held off for %0d cycles", channel, cycles));
+  endtask
+
   task automatic wait_irq(input longint unsigned timeout);
     longint unsigned start = tb_cycle;
     forever begin
@@ -682,6 +738,14 @@ module tb_bf_top
       "wait_irq": begin
         expect_arguments(tokens, 1);
         wait_irq(decimal_argument(tokens, 1));
+      end
+      "expect_irq": begin
+        expect_arguments(tokens, 1);
+        expect_irq(logic'(decimal_argument(tokens, 1) != 0));
+      end
+      "block": begin
+        expect_arguments(tokens, 3);
+        block_channel(tokens[1], decimal_argument(tokens, 2), decimal_argument(tokens, 3));
       end
       "pop_completion": begin
         expect_arguments(tokens, 0);
@@ -818,7 +882,9 @@ module tb_bf_top
     load_script({dir, "/script.txt"});
     completions_fd = $fopen({dir, "/completions.txt"}, "w");
     timing_fd = $fopen({dir, "/timing.txt"}, "w");
-    if (completions_fd == 0 || timing_fd == 0) tb_fail({"cannot write the results into ", dir});
+    traffic_fd = $fopen({dir, "/traffic.txt"}, "w");
+    if (completions_fd == 0 || timing_fd == 0 || traffic_fd == 0)
+      tb_fail({"cannot write the results into ", dir});
 
     // Power-on reset
     repeat (POWER_ON_RESET_CYCLES) @(posedge clk);
@@ -849,6 +915,8 @@ module tb_bf_top
     write_utilization();
     $fclose(completions_fd);
     $fclose(timing_fd);
+    $fclose(traffic_fd);
+    traffic_fd = 0;
     $display("PASS %s", case_name);
     $finish;
   end
