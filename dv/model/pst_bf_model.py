@@ -60,6 +60,33 @@ ID_VALUE = 0x5042_0100
 CONFIG_VALUE = 0x2040_1080
 ADDRESS_TOP = 1 << 40
 
+# Stored bits of every read-write register
+REGISTER_FIELDS = {
+    IRQ_ENABLE: 0x3, CH_BASE_LO: 0xFFFF_FFFF, CH_BASE_HI: 0xFF, CH_PITCH: 0xFFFF_FFFF,
+    ANGLE_STRIDE: 0xFFFF_FFFF, RECORD_SAMPLES: 0xFFFF, OUT_BASE_LO: 0xFFFF_FFFF, OUT_BASE_HI: 0xFF,
+    OUT_PITCH: 0xFFFF_FFFF, LINES: 0xFF, SAMPLES: 0xFFF, ANGLES: 0xF, WINDOW: 0x3FF, SHIFT: 0x1F,
+    TAG: 0xFF, ELEM_PITCH: 0x3FF, LINE_PITCH: 0xFF, X0: 0x3FFFF, Z0: 0x1FFFF, FNUM: 0xFF,
+}
+for _a in range(8):
+    REGISTER_FIELDS[ANGLE_TRIG + 8 * _a] = 0xFFFF_FFFF
+    REGISTER_FIELDS[ANGLE_TIME + 8 * _a] = 0x3F_FFFF
+for _i in range(32):
+    REGISTER_FIELDS[WEIGHT + 4 * _i] = 0xFFF
+READ_ONLY = (ID, CONFIG, STATUS, IRQ_STATUS, COMPLETION, COMPLETION_OVERFLOW, COMPLETION_SATURATED)
+
+
+def unmapped_offsets():
+    """Every word offset of the 10-bit APB space that holds no register."""
+    mapped = set(REGISTER_FIELDS) | set(READ_ONLY) | {CONTROL}
+    return [offset for offset in range(0, 0x400, 4) if offset not in mapped]
+
+
+def strobed(old, data, strobe, mask):
+    """A register after a write of data with these byte strobes."""
+    bytes_written = sum(0xFF << (8 * b) for b in range(4) if strobe >> b & 1)
+    return ((old & ~bytes_written) | (data & bytes_written)) & mask
+
+
 # Build parameters of pst_bf_top and their full values
 FULL_SIZES = {"ELEMENTS": 128, "BAND_SAMPLES": 256, "WINDOW_WORDS": 32, "MAX_LINES": 192,
               "MAX_SAMPLES": 2048}
@@ -267,6 +294,42 @@ def records(job, memory, elements=None):
             address = job["ch_base"] + a * job["angle_stride"] + e * job["ch_pitch"]
             out[a, e] = sample_value(memory.read(address, job["record"]))
     return out
+
+
+# Traffic
+def read_words(job, elements=None, band_samples=None):
+    """Every 32-byte word the job reads, as address >> 5, in the order of the read traffic rule."""
+    elements = elements or ELEMENTS
+    band_samples = band_samples or BAND_SAMPLES
+    job = stored(job)
+    words = []
+    for band in range(-(-job["samples"] // band_samples)):
+        for a in range(job["angles"]):
+            start = window_start(job, band, a, band_samples)
+            for e in range(elements):
+                base = job["ch_base"] + a * job["angle_stride"] + e * job["ch_pitch"]
+                for first in range(start, start + job["window"], WORD_SAMPLES):
+                    if 0 <= first < job["record"]:
+                        words.append((base + 2 * first) >> 5)
+    return words
+
+
+def write_bursts(job, band_samples=None):
+    """Every write burst of the job as (address, beats - 1), in the order of the write traffic
+    rule: bands, then groups and lines, each segment in bursts that end at 256-byte boundaries."""
+    band_samples = band_samples or BAND_SAMPLES
+    job = stored(job)
+    bursts = []
+    for band in range(-(-job["samples"] // band_samples)):
+        length = 2 * min(band_samples, job["samples"] - band * band_samples)
+        for line in range(job["lines"]):
+            address = job["out_base"] + line * job["out_pitch"] + 2 * band_samples * band
+            end = address + length
+            while address < end:
+                stop = min(end, (address // 256 + 1) * 256)
+                bursts.append((address, (stop - address) // 16 - 1))
+                address = stop
+    return bursts
 
 
 # Integer helpers
