@@ -67,31 +67,51 @@ def output_words(frame):
     return frame.astype(np.int16).view(np.uint16)
 
 
-def check_region(directory, item, failures):
-    """Every output word against the model, or the block rule for jobs cut short."""
-    tag = item["tag"]
+def frame_words(directory, item):
+    """The frame's samples, their fill before the job, and whether any word outside the samples
+    (guards and line tails) was written."""
     pitch, lines, samples = item["out_pitch"], item["lines"], item["samples"]
     guard = item["guard"]
     after = item["guard_after"]
+    if item.get("line_dumps"):
+        data, untouched, outside = [], [], False
+        for line, dump in enumerate(item["line_dumps"]):
+            low = item["out_base"] + line * pitch - guard
+            tail = after if line == lines - 1 else guard
+            size = guard + -(-2 * samples // 16) * 16 + tail
+            words = read_dump(directory / dump, low, size)
+            fill = pattern_words(low, size // 2)
+            inside = slice(guard // 2, guard // 2 + samples)
+            data.append(words[inside])
+            untouched.append(fill[inside])
+            keep = np.ones(size // 2, dtype=bool)
+            keep[inside] = False
+            outside |= bool((words[keep] != fill[keep]).any())
+        return np.array(data), np.array(untouched), outside
     low = item["out_base"] - guard
     size = lines * pitch + guard + after
     words = read_dump(directory / item["dump"], low, size)
     fill = pattern_words(low, size // 2)
-    expected = np.load(directory / f"expected_{tag}.npy")
     frame = words[guard // 2:guard // 2 + lines * pitch // 2].reshape(lines, pitch // 2)
     frame_fill = fill[guard // 2:guard // 2 + lines * pitch // 2].reshape(lines, pitch // 2)
-    data = frame[:, :samples]
-    model = output_words(expected)
-    untouched = frame_fill[:, :samples]
-
-    # Guards and line tails
     tail = guard // 2 + lines * pitch // 2
     outside = np.concatenate([words[:guard // 2] != fill[:guard // 2],
                               words[tail:] != fill[tail:],
-                              (frame[:, samples:] != frame_fill[:, samples:]).ravel()])
-    if outside.any():
-        failures.append(f"tag {tag}: {np.count_nonzero(outside)} words written outside the "
-                        "frame's samples")
+                              (frame[:, samples:] != frame_fill[:, samples:]).ravel()]).any()
+    return frame[:, :samples], frame_fill[:, :samples], bool(outside)
+
+
+def check_region(directory, item, failures):
+    """Every output word against the model, or the block rule for jobs cut short."""
+    tag = item["tag"]
+    lines, samples = item["lines"], item["samples"]
+    expected = np.load(directory / f"expected_{tag}.npy")
+    data, untouched, outside = frame_words(directory, item)
+    model = output_words(expected)
+
+    # Guards and line tails
+    if outside:
+        failures.append(f"tag {tag}: words written outside the frame's samples")
 
     status = item["status"]
     if status == "done":
@@ -195,6 +215,72 @@ def check_accuracy(directory, item, failures):
                             f"lines, {axial:+.2f} samples")
 
 
+def traffic_segments(directory):
+    """Read words and write bursts between posted completions, as [(reads, writes), ...]. Each
+    segment ends at a completion, and the last one holds what came after the last completion."""
+    segments = [([], [])]
+    for number, fields in data_lines(directory / "traffic.txt"):
+        kind = fields[0]
+        if kind == "done" and len(fields) == 2:
+            segments.append(([], []))
+        elif kind == "reset" and len(fields) == 2:
+            if segments[-1] != ([], []):
+                raise CheckError(f"traffic.txt:{number}: a reset cut a job, which the traffic "
+                                 "check does not follow")
+        elif kind in ("ar", "aw") and len(fields) == 4:
+            try:
+                address, length = int(fields[1], 16), int(fields[2])
+            except ValueError as error:
+                raise CheckError(f"traffic.txt:{number}: {error}") from error
+            if kind == "ar":
+                segments[-1][0].extend((address >> 5) + i for i in range((length + 1) // 2))
+            else:
+                segments[-1][1].append((address, length))
+        else:
+            raise CheckError(f"traffic.txt:{number}: not a traffic line")
+    return segments
+
+
+def first_difference(seen, wanted):
+    for index, (got, want) in enumerate(zip(seen, wanted)):
+        if got != want:
+            return index
+    return min(len(seen), len(wanted))
+
+
+def check_traffic(directory, expected, failures):
+    """Each job's reads and writes against the traffic rules. A job cut short by an error or an
+    abort has issued a prefix of them."""
+    segments = traffic_segments(directory)
+    pushes = expected["pushes"]
+    if len(segments) != len(pushes) + 1:
+        failures.append(f"traffic: {len(segments) - 1} completions posted, {len(pushes)} jobs pushed")
+    for item, (reads, writes) in zip(pushes, segments):
+        tag = item["tag"]
+        wanted_writes = [tuple(burst) for burst in item["writes"]]
+        for name, seen, wanted, unit in (("read", reads, item["reads"], 32),
+                                         ("write", writes, wanted_writes, 1)):
+            whole = item["status"] == "done"
+            index = first_difference(seen, wanted)
+            if index < len(seen) or (whole and len(seen) != len(wanted)):
+                if index < len(seen) and index < len(wanted):
+                    got, want = seen[index], wanted[index]
+                    detail = (f"{name} {index} at {got * unit:x}, expected {want * unit:x}"
+                              if name == "read" else
+                              f"write burst {index} at {got[0]:x} with {got[1] + 1} beats, "
+                              f"expected {want[0]:x} with {want[1] + 1}")
+                elif index < len(seen):
+                    detail = f"{len(seen) - len(wanted)} {name}s past the {len(wanted)} expected"
+                else:
+                    detail = f"{len(seen)} {name}s of {len(wanted)} expected"
+                failures.append(f"tag {tag}: traffic: {detail}")
+        print(f"bf_check: tag {tag} ({item['status']}): {len(reads)} of {len(item['reads'])} "
+              f"read words, {len(writes)} of {len(wanted_writes)} write bursts")
+    if len(segments) == len(pushes) + 1 and segments[-1] != ([], []):
+        failures.append(f"traffic: {len(segments[-1][0])} read words and {len(segments[-1][1])} "
+                        "write bursts after the last completion")
+
+
 def check_throughput(directory, settings, failures):
     marks = {}
     for number, fields in data_lines(directory / "timing.txt"):
@@ -248,6 +334,8 @@ def check(case_path, directory, sizes):
                 check_accuracy(directory, item, failures)
     if "throughput" in expected["checks"]:
         check_throughput(directory, expected["throughput"], failures)
+    if "traffic" in expected["checks"]:
+        check_traffic(directory, expected, failures)
     return failures
 
 

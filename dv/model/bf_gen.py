@@ -8,7 +8,8 @@ A case is a JSON object with these keys:
   size        "full" for a case that needs the full build, which runs in Verilator only. Every
               other case is generated for the build that --sizes names.
   description why the case runs at full size, or anything else worth knowing about it
-  checks      any of "exact", "accuracy", "throughput" ("exact" is always on)
+  checks      any of "exact", "accuracy", "throughput", "traffic" ("exact" is always on).
+              "traffic" compares every read and write address with the traffic rules, job by job.
   throughput  {"start": mark, "end": mark, "frames": count} for the throughput check
   jobs        named register sets, keys as in JOB_DEFAULTS, lengths in samples:
     lines, samples, degrees (one steering angle per transmit), time (t_a per angle), elem_pitch,
@@ -35,7 +36,8 @@ A case is a JSON object with these keys:
                                            "overflow": true or false requires the model's overflow
                                            count of the job to be nonzero or zero.
                                            "out_top": true places the frame so that it ends exactly
-                                           at 2^40 (its pitch must be 2S). "then_write": [addr, data]
+                                           at 2^40 (its pitch must be 2S), and "out_at": address
+                                           puts its frame there. "then_write": [addr, data]
                                            writes a register in the access right after the push.
     {"load": job}                          load the job's registers without a push
     {"refuse": job, "field": f, "value": v, "reason": r}
@@ -50,11 +52,15 @@ A case is a JSON object with these keys:
     {"pop": n}                             pop n completions, expected in push order
     {"pop_empty": n}                       pop n times from an empty queue
     {"abort": 1}                           software abort
-    {"read_error": {"job", "band", "angle", "element", "word"}}
+    {"read_error": {"job", "band", "angle", "element", "word", "beat"}}
                                            error on the window word of that load (word counts from
-                                           the window start and must lie inside the record)
-    {"write_error": {"tag", "line", "band"}}
-                                           error on the first burst of that line segment
+                                           the window start and must lie inside the record), on
+                                           its first beat or, with "beat": 1, its second. "beat":
+                                           "last" takes the first beat from that word on that
+                                           ends a 256-byte block, which ends its burst
+    {"write_error": {"tag", "line", "band", "burst"}}
+                                           error on the first burst of that line segment, or on
+                                           the burst that starts "burst" 256-byte blocks later
     {"delay": n}, {"reset": n}, {"reset_apb_first": 1}, {"mark": name}, {"wait_irq": cycles}
     {"latency": n}, {"write_latency": n}   change the memory's read or write latency from here on
     {"reset_on": {"traffic": "ar", "aw" or "now", "count": n, "cycles": c, "first_write": [a, d]}}
@@ -79,6 +85,14 @@ A case is a JSON object with these keys:
                                            the cycle the next job's start condition held from its
                                            first AR and compares it with Y + offset.
     {"read": [addr, expect, mask]}, {"write": [addr, data]}, {"poll": [addr, expect, mask, cycles]}
+    {"irq": level}                         irq two cycles after the access before
+    {"block": [channel, count, cycles]}    hold AXI channel ar, r, aw, w or b off for the cycles,
+                                           once count more of its handshakes have happened
+    {"register_rules": 1}                  every register's stored bits, byte strobes, read-only
+                                           and unmapped words, each write read back
+    {"load_bytes": job, "tag": t}          load the job's registers as the later push of that tag
+                                           will, each byte by a write with that byte's strobe
+                                           alone and other data in the other bytes
     {"write_strobe": [addr, data, strobe]}, {"expect_start": offset}
     {"stage": job, "tag": t}               load the registers as the later push of that tag will,
                                            so that the push itself writes none
@@ -109,6 +123,7 @@ JOB_DEFAULTS = {
     "line_pitch": 4 / 3, "x0": None, "z0": 32.0, "fnum": 1.5, "window": "auto", "shift": "auto",
     "peak": 1600, "saturate": False, "weights": "hann", "record": "auto", "record_margin": 32,
     "channels": {"kind": "random"}, "raw": {}, "out_tail": 256, "ch_gap": 0, "at_top": False,
+    "ch_pitch": None, "angle_stride": None, "out_pitch": None,
 }
 STATUS_CODES = {"done": 0, "read_error": 1, "write_error": 2, "aborted": 3, "reset": None}
 ADDRESS_TOP = 1 << 40
@@ -116,6 +131,8 @@ CHANNEL_BASE = 0x12_4000_0000
 OUT_BASE = 0x34_8000_0000
 REGION_GAP = 0x1_0000
 GUARD_BYTES = 512
+# Buffers spanning more than this are laid out and dumped record by record and line by line
+SPARSE_BYTES = 1 << 24
 READ_RATE = 0.8
 START_CYCLES = 300
 
@@ -179,6 +196,12 @@ def build_job(name, spec, rng):
     job["ch_pitch"] = 2 * job["record"] + settings["ch_gap"]
     job["angle_stride"] = model.ELEMENTS * job["ch_pitch"] + settings["ch_gap"]
     job["out_pitch"] = -(-2 * samples // 256) * 256 + settings["out_tail"]
+    for name in ("ch_pitch", "angle_stride", "out_pitch"):
+        if settings[name] is not None:
+            job[name] = settings[name]
+    if sparse_channel(job) and (job["ch_pitch"] < 2 * job["record"] + 2 * GUARD_BYTES
+                                or job["angle_stride"] < 2 * job["record"] + 2 * GUARD_BYTES):
+        raise CaseError(f"job {name}: records this far apart need room for their guards")
     return job, settings
 
 
@@ -263,8 +286,36 @@ def last_write_address(job, out_base):
     return max(start, (end - 1) // 256 * 256)
 
 
+def sparse_channel(job):
+    return channel_span(job) > SPARSE_BYTES
+
+
+def sparse_frame(job):
+    stored = model.stored(job)
+    return stored["lines"] * stored["out_pitch"] > SPARSE_BYTES
+
+
+def place_records(job, settings, data, rng, memory, image):
+    """Lay records spread far apart out one by one, each with noise in guards around it."""
+    stored = model.stored(job)
+    record = stored["record"]
+    words = channel_words(data, rng)
+    guard = GUARD_BYTES // 2
+    for a in range(stored["angles"]):
+        for e in range(model.ELEMENTS):
+            start = stored["ch_base"] + a * stored["angle_stride"] + e * stored["ch_pitch"]
+            after = 0 if start + 2 * record == ADDRESS_TOP else guard
+            block = rng.integers(0, 1 << 16, guard + record + after, dtype=np.int64).astype(np.uint16)
+            block[guard:guard + record] = words[a, e]
+            memory.load(start - GUARD_BYTES, block)
+            image.append((start - GUARD_BYTES, block))
+    return stored["ch_base"] + channel_span(job) + GUARD_BYTES
+
+
 def place_channel(job, settings, data, rng, memory, image):
     """Lay the records out at the job's base with noise in every gap and in guards around them."""
+    if sparse_channel(job):
+        return place_records(job, settings, data, rng, memory, image)
     stored = model.stored(job)
     angles, record = stored["angles"], stored["record"]
     stride_words = stored["angle_stride"] // 2
@@ -364,6 +415,73 @@ class Script:
         self.shadow = {}
 
 
+def register_rules(script, rng):
+    """Writes and read-backs of every register word: stored bits, byte strobes, read-only words and
+    unmapped words. The block must be idle with both queues empty and IRQ_STATUS clear."""
+    fields = model.REGISTER_FIELDS
+    held = {offset: 0 for offset in fields}
+
+    def write(offset, data, strobe=0xF):
+        script.emit("write_strobe", f"{offset:03x}", f"{data & 0xFFFF_FFFF:x}", f"{strobe:x}")
+        if offset in fields:
+            held[offset] = model.strobed(held[offset], data, strobe, fields[offset])
+
+    def read_back(offset):
+        value = held[offset] if offset in fields else 0
+        script.emit("read", f"{offset:03x}", f"{value:x}", "ffffffff")
+
+    # Stored bits, then each byte alone under random data in every byte
+    for offset in fields:
+        write(offset, 0xFFFF_FFFF)
+        read_back(offset)
+        write(offset, 0)
+        read_back(offset)
+        for byte in range(4):
+            write(offset, int(rng.integers(0, 1 << 32)), 1 << byte)
+            read_back(offset)
+        write(offset, int(rng.integers(0, 1 << 32)), int(rng.integers(0, 16)))
+        read_back(offset)
+
+    # Read-only words keep their values, and CONTROL without its action bits does nothing
+    fixed = {model.ID: model.ID_VALUE, model.CONFIG: model.CONFIG_VALUE}
+    for offset in model.READ_ONLY + (model.CONTROL,):
+        write(offset, 0xFFFF_FFFC if offset == model.CONTROL else 0xFFFF_FFFF)
+        script.emit("read", f"{offset:03x}", f"{fixed.get(offset, 0):x}", "ffffffff")
+
+    # Unmapped words read zero and a write to one reaches no register
+    for offset in model.unmapped_offsets():
+        write(offset, int(rng.integers(0, 1 << 32)))
+        read_back(offset)
+    for offset in fields:
+        read_back(offset)
+
+    # Back to the reset values the script assumes
+    for offset in fields:
+        if held[offset]:
+            write(offset, 0)
+    script.reset()
+
+
+def load_bytes(script, job, rng):
+    """Load every job register one byte at a time, each write carrying other data in the bytes its
+    strobe leaves out, and read each register back."""
+    for offset, value in model.register_writes(job):
+        mask = model.REGISTER_FIELDS[offset]
+        script.emit("write", f"{offset:03x}", f"{int(rng.integers(0, 1 << 32)):x}")
+        for byte in range(4):
+            noise = int(rng.integers(0, 1 << 32)) & ~(0xFF << (8 * byte))
+            data = noise | (value & (0xFF << (8 * byte)))
+            script.emit("write_strobe", f"{offset:03x}", f"{data:x}", f"{1 << byte:x}")
+        script.emit("read", f"{offset:03x}", f"{value & mask:x}", "ffffffff")
+        script.shadow[offset] = value
+
+
+def line_dump_bytes(item, after):
+    """Bytes of one line's dump in a frame dumped line by line: a guard, the line's samples rounded
+    up to a whole beat, and the guard after."""
+    return item["guard"] + -(-2 * item["samples"] // 16) * 16 + after
+
+
 def estimate_cycles(job, latency, stall):
     """Rough simulated cycles of one job: window loads against compute per band and angle."""
     stored = model.stored(job)
@@ -397,7 +515,7 @@ def main():
 
 # Steps that may stand in a back-to-back run: accesses and steps that take no time
 RUN_STEPS = {"write", "write_strobe", "read", "push", "refuse", "pop", "pop_empty", "abort", "load",
-             "stage", "poll", "wait", "aim", "hold", "mark"}
+             "stage", "poll", "wait", "aim", "hold", "mark", "register_rules", "load_bytes"}
 
 
 def expand_runs(steps):
@@ -435,6 +553,8 @@ def generate(case_path, out):
     latency = bench.get("latency", 20)
     stall = bench.get("stall", 0)
     checks = set(case.get("checks", [])) | {"exact"}
+    if checks - {"exact", "accuracy", "throughput", "traffic"}:
+        raise CaseError(f"unknown checks {sorted(checks - {'exact', 'accuracy', 'throughput', 'traffic'})}")
     out.mkdir(parents=True, exist_ok=True)
 
     # Jobs and their channel data
@@ -482,8 +602,12 @@ def generate(case_path, out):
             if tag in pushes:
                 raise CaseError(f"tag {tag} pushed twice")
             source = jobs[step["push"]]["job"]
+            if "out_at" in step:
+                pushes[tag] = {"name": step["push"], "out_base": step["out_at"],
+                               "guard_after": GUARD_BYTES}
+                continue
             if step.get("out_top"):
-                if source["out_pitch"] != 2 * source["samples"]:
+                if source["out_pitch"] != 2 * source["samples"] and not sparse_frame(source):
                     raise CaseError(f"tag {tag}: a frame at the top needs a pitch of 2S")
                 base = ADDRESS_TOP - frame_span(source)
                 if base % 256:
@@ -491,6 +615,8 @@ def generate(case_path, out):
                 pushes[tag] = {"name": step["push"], "out_base": base, "guard_after": 0}
                 continue
             size = source["lines"] * source["out_pitch"]
+            if next_out + size + 2 * GUARD_BYTES > ADDRESS_TOP:
+                raise CaseError(f"tag {tag}: the output regions run past 2^40")
             pushes[tag] = {"name": step["push"], "out_base": next_out + GUARD_BYTES,
                            "guard_after": GUARD_BYTES}
             next_out = (next_out + size + 2 * GUARD_BYTES + REGION_GAP) & ~0xFFFF
@@ -659,14 +785,28 @@ def generate(case_path, out):
                 raise CaseError(f"step {number}: read error word outside the record")
             if not 0 <= spec["element"] < model.ELEMENTS:
                 raise CaseError(f"step {number}: element {spec['element']} is not in the build")
+            beat = spec.get("beat", 0)
+            if beat not in (0, 1, "last"):
+                raise CaseError(f"step {number}: a word has beats 0 and 1")
             address = (job["ch_base"] + spec["angle"] * job["angle_stride"]
                        + spec["element"] * job["ch_pitch"] + 2 * sample)
+            if beat == "last":
+                # No burst crosses a 256-byte boundary, so the beat below one ends its burst
+                while (address + 16) % 256 != 240:
+                    address += 32
+                    sample += 16
+                if sample >= min(job["record"], start + job["window"]):
+                    raise CaseError(f"step {number}: no block end left in the window")
+                beat = 1
+            address += 16 * beat
             script.emit("read_error", f"{address:x}")
         elif key == "write_error":
             spec = step["write_error"]
             job = jobs[pushes[spec["tag"]]["name"]]["job"]
             address = (pushes[spec["tag"]]["out_base"] + spec["line"] * job["out_pitch"]
-                       + 2 * model.BAND_SAMPLES * spec["band"])
+                       + 2 * model.BAND_SAMPLES * spec["band"] + 256 * spec.get("burst", 0))
+            if 256 * spec.get("burst", 0) >= 2 * model.BAND_SAMPLES:
+                raise CaseError(f"step {number}: the segment has no burst {spec['burst']}")
             script.emit("write_error", f"{address:x}")
         elif key == "reset":
             script.emit("reset", step["reset"])
@@ -708,6 +848,21 @@ def generate(case_path, out):
             script.emit("apb_back_to_back", int(step["apb_run"]))
         elif key == "expect_start":
             script.emit("expect_start", step["expect_start"])
+        elif key == "irq":
+            script.emit("expect_irq", int(bool(step["irq"])))
+        elif key == "block":
+            channel, count, cycles = step["block"]
+            if channel not in ("ar", "r", "aw", "w", "b"):
+                raise CaseError(f"step {number}: no AXI channel {channel}")
+            script.emit("block", channel, count, cycles)
+        elif key == "register_rules":
+            register_rules(script, rng)
+        elif key == "load_bytes":
+            tag = step["tag"]
+            if tag not in pushes:
+                raise CaseError(f"step {number}: load of tag {tag}, never pushed")
+            job = dict(jobs[step["load_bytes"]]["job"], tag=tag, out_base=pushes[tag]["out_base"])
+            load_bytes(script, job, rng)
         elif key == "poll":
             address, expect, mask, timeout = step["poll"]
             script.emit("poll", f"{address:03x}", f"{expect:x}", f"{mask:x}", timeout)
@@ -752,6 +907,11 @@ def generate(case_path, out):
             "line_pitch": job["line_pitch"], "z0": job["z0"],
             "targets": entry["info"]["targets"],
         }
+        if sparse_frame(job):
+            item["line_dumps"] = [f"out_{tag}_{line}.hex" for line in range(job["lines"])]
+        if "traffic" in checks:
+            item["reads"] = model.read_words(job)
+            item["writes"] = [list(burst) for burst in model.write_bursts(job)]
         if "accuracy" in checks and entry["info"]["targets"]:
             reference = model.delay_and_sum(job, entry["data"])
             np.save(out / f"reference_{tag}.npy", reference)
@@ -767,8 +927,29 @@ def generate(case_path, out):
         record = next(r for r in records if r["tag"] == tag)
         expected["completions"].append({"tag": tag, "status": STATUS_CODES[record["status"]]})
 
-    # Dumps, output fills and memory image
+    # Dumps, output fills and memory image. An output region over channel data would change the
+    # data the block reads, so the generator refuses it.
+    channel_blocks = [(base, base + 2 * len(words)) for base, words in image]
     for item in expected["pushes"]:
+        if item.get("line_dumps"):
+            spans = [(item["out_base"] + line * item["out_pitch"] - item["guard"],
+                      item["out_base"] + line * item["out_pitch"]
+                      + line_dump_bytes(item, item["guard"])) for line in range(item["lines"])]
+        else:
+            spans = [(item["out_base"] - item["guard"], item["out_base"] + item["lines"]
+                      * item["out_pitch"] + item["guard_after"])]
+        for low, high in spans:
+            if any(low < end and start < high for start, end in channel_blocks):
+                raise CaseError(f"tag {item['tag']}: output region at {low:x} overlaps channel data")
+    for item in expected["pushes"]:
+        if item.get("line_dumps"):
+            for line, dump in enumerate(item["line_dumps"]):
+                low = item["out_base"] + line * item["out_pitch"] - item["guard"]
+                last = line == item["lines"] - 1
+                size = line_dump_bytes(item, item["guard_after"] if last else item["guard"])
+                image.append((low, pattern_words(low, size // 2)))
+                script.emit("dump", f"{low:x}", size, dump)
+            continue
         low = item["out_base"] - item["guard"]
         size = item["lines"] * item["out_pitch"] + item["guard"] + item["guard_after"]
         image.append((low, pattern_words(low, size // 2)))
