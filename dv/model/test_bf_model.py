@@ -440,6 +440,35 @@ class SizesTest(unittest.TestCase):
                                        model.beamform(job, channel, elements=16).frame))
 
 
+
+class RegisterTrafficTest(unittest.TestCase):
+    def test_strobes(self):
+        self.assertEqual(model.strobed(0x1122_3344, 0xAABB_CCDD, 0b0101, 0xFFFF_FFFF), 0x11BB_33DD)
+        self.assertEqual(model.strobed(0, 0xFFFF, 0b0010, 0xFFF), 0xF00)
+        self.assertEqual(model.strobed(0x3F, 0, 0b0000, 0x3FF), 0x3F)
+
+    def test_unmapped(self):
+        unmapped = model.unmapped_offsets()
+        self.assertEqual(len(unmapped), 180)
+        for offset in (0x024, 0x03C, 0x078, 0x094, 0x0FC, 0x140, 0x1FC, 0x280, 0x3FC):
+            self.assertIn(offset, unmapped)
+        for offset in (0x008, 0x020, 0x040, 0x090, 0x13C, 0x27C):
+            self.assertNotIn(offset, unmapped)
+
+    def test_read_words(self):
+        # LB = 1,024 x 65,520, so n >= 31 and the window starts at sample 16
+        job = small_job(record=128)
+        self.assertEqual(model.read_words(job, elements=2),
+                         [0x81, 0x82, 0x83, 0x84, 0x89, 0x8A, 0x8B, 0x8C])
+        job = small_job(record=64)
+        self.assertEqual(model.read_words(job, elements=2), [0x81, 0x82, 0x83, 0x89, 0x8A, 0x8B])
+
+    def test_write_bursts(self):
+        job = small_job(lines=2, samples=272, out_pitch=768)
+        self.assertEqual(model.write_bursts(job, band_samples=256),
+                         [(0x10000, 15), (0x10100, 15), (0x10300, 15), (0x10400, 15),
+                          (0x10200, 1), (0x10500, 1)])
+
 def main():
     suite = unittest.defaultTestLoader.loadTestsFromModule(sys.modules[__name__])
     result = unittest.TextTestRunner(verbosity=1).run(suite)
