@@ -14,9 +14,19 @@ A case is a JSON file in ``dv/tests/cases/bf``. ``dv/model/bf_gen.py`` turns it 
 image (``memory.hex``), a script of APB and memory commands (``script.txt``) and the expected
 frames and completions, and the testbench (top module ``tb_bf_top``) runs the script from the
 folder given by ``+dir=``. It writes the completions it popped, timing marks, the lane
-utilization and dumps of the output regions, and ``dv/model/bf_check.py`` compares them with the
-model. The generator fills every output region with a pattern that no output word can take, so a
-word written in the wrong place or not written shows.
+utilization, every read and write address with the posted completions between them, and dumps of
+the output regions, and ``dv/model/bf_check.py`` compares them with the model. The generator fills
+every output region with a pattern that no output word can take, so a word written in the wrong
+place or not written shows.
+
+A case that lists ``traffic`` among its checks also has its addresses checked job by job against
+the traffic rules of the interface specification. The model lists every 32-byte word a job reads,
+band by band, angle by angle and element by element, leaving out the words outside the record, and
+every write burst, band by band and line by line, each segment cut at 256-byte boundaries. The
+addresses between two posted completions must be exactly these for a job that completes done, and
+a prefix of them for a job that ends in error or abort. A read outside the record, a word read
+twice or out of order, or a segment written out of turn then fails the case even where the output
+is right.
 
 .. list-table:: Testbench parts
    :header-rows: 1
@@ -32,8 +42,9 @@ word written in the wrong place or not written shows.
        (each SETUP in the cycle after the ACCESS before). It counts every access's wait states
        and fails one that waits longer than the specification allows.
    * - ``dv/bf/tb/pst_bf_tb_axi_memory.sv``
-     - AXI4 subordinate with read and write latency, random stalls on every channel, error
-       injection by address, a write response held until released, and reset
+     - AXI4 subordinate with read and write latency, random stalls on every channel, any channel
+       held off for a given number of cycles, error injection by address, a write response held
+       until released, and reset
    * - ``dv/bf/tb/pst_bf_tb_cover.sv``
      - Cover points on the ports and on the testbench's own copy of the job registers
    * - ``dv/checkers/pst_bf_top_checker.sv``
@@ -212,6 +223,43 @@ Cases
        abort that aborts only the running job, a refused push with ``IRQ_STATUS`` read, cleared
        with ``apb_pstrb[0]`` low and high and read again, pops with ``STATUS`` and the head counts
        read between them, and a push right after a write to an unmapped address at 0x0A0
+   * - ``regs_access_rules``
+     - Every register word on an idle block: the stored bits and each byte strobe of every
+       read-write register, writes to the read-only words and to ``CONTROL`` without its action
+       bits, and every unmapped word, each read back. A job loaded one byte at a time, with other
+       data in the bytes outside the strobe, then runs bit-exact, and writes to ``COMPLETION`` and
+       to the pending bit leave its entry held.
+   * - ``irq_causes``
+     - ``irq`` two cycles after each access for each cause alone, both together and neither, with
+       the enables written while a cause is pending, the write-one-to-clear with ``apb_pstrb[0]``
+       low and high, and the completion cause over two entries and their pops
+   * - ``abort_moments``
+     - An abort in the same write as a push to an idle block (the job completes done), while the
+       head job waits for a completion entry (ignored, ``STATUS`` unchanged), right after a push
+       that started its job, and during the abort sequence of a read error and of a write error,
+       which keep their status
+   * - ``error_beats``
+     - A read error on the last beat of a burst and on the second beat of the last element's
+       word, a write error on the second burst of a segment and on a job's last write response,
+       each followed by a clean job
+   * - ``abort_writes_pending``
+     - A read error and a software abort while write responses take 600 cycles, with a job queued
+       behind the first and a job pushed to the idle block as soon as the second completion is
+       popped, each of which must run bit-exact
+   * - ``axi_long_stalls``
+     - AR, R, AW, W and B each held off for 3,000 cycles in turn, with a second job queued
+   * - ``push_edges``
+     - A line pitch one block short of 2S refused for S = 256 and S = 2,048, and accepted at the
+       edges: L = 192 with eight angles at both steering limits, W = 512, p_e of 1/64 sample,
+       R = 32,768 with the window past the record's end, S = 2,048 with a pitch of exactly 2S,
+       and the output shift at 0 and 23. Element pitch, angle stride and line pitch near 4 GB
+       spread a job over 64 GB, with its last record ending at 2^40 and one unit past it
+       refused, and one line 2 GB below 2^40 with a 4 GB pitch is accepted, because only L - 1
+       pitches count. The generator lays such records out and dumps such lines one by one.
+   * - ``geom_extremes``
+     - z_0 at its largest with S = 2,048 and lines 900 samples to the side, the largest element
+       pitch, time offsets at both ends of their field so that two windows read nothing, a weight
+       table of 4,095, 0 and 1, and z_0 = 16 with the largest F-number
    * - ``refused_pushes``, ``tables_rewritten``, ``completions_unread``
      - Each push check, tables and geometry rewritten under queued jobs, and completions left
        unread with more jobs than entries
