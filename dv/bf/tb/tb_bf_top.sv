@@ -87,6 +87,7 @@ module tb_bf_top
   logic irq_q = 0;
   longint unsigned ar_rise_cycles[$];
   longint unsigned irq_rise_cycle = 0;
+  longint unsigned irq_fall_cycle = 0;
   longint unsigned held_cycle = 0;
   longint unsigned ar_handshakes = 0;
   longint unsigned aw_handshakes = 0;
@@ -94,6 +95,16 @@ module tb_bf_top
   longint unsigned w_handshakes = 0;
   longint unsigned b_handshakes = 0;
   longint unsigned completions_logged = 0;
+
+  // The R beat of a job's first read error, after which no new read burst may be presented from
+  // its second cycle on until the completion is posted, and the source an aim releases: the held
+  // write response (b), the read data channel held off since (r), or both in one cycle (rb)
+  longint unsigned read_error_cycle = 0;
+  bit read_error_seen = 0;
+  logic ar_fired_q = 0;
+  longint unsigned completions_seen = 0;
+  string aim_release = "b";
+  longint unsigned aimed_read_error_cycle = 0;
 
   // The aimed write response's cycle, the completion's posting after it and the first AR after a
   // job's start condition, the latter two measured by the calibrate commands
@@ -260,6 +271,7 @@ module tb_bf_top
       if (ar_rise_cycles.size() > AR_HISTORY) void'(ar_rise_cycles.pop_front());
     end
     if (irq === 1'b1 && irq_q !== 1'b1) irq_rise_cycle = tb_cycle;
+    if (irq === 1'b0 && irq_q === 1'b1) irq_fall_cycle = tb_cycle;
     if (axi_bvalid === 1'b1 && axi_bready === 1'b1 && u_memory.held_presented) held_cycle = tb_cycle;
     if (axi_arvalid === 1'b1 && axi_arready === 1'b1) ar_handshakes++;
     if (axi_awvalid === 1'b1 && axi_awready === 1'b1) aw_handshakes++;
@@ -267,6 +279,7 @@ module tb_bf_top
     if (axi_wvalid === 1'b1 && axi_wready === 1'b1) w_handshakes++;
     if (axi_bvalid === 1'b1 && axi_bready === 1'b1) b_handshakes++;
     log_traffic();
+    check_read_stop();
     arvalid_q = axi_arvalid;
     irq_q = irq;
     if (pst_bf_probe_pkg::token_cycles != last_token_cycles) begin
@@ -298,7 +311,28 @@ module tb_bf_top
     end
   endfunction
 
-  always @(negedge rst_n) if (traffic_fd != 0) $fdisplay(traffic_fd, "reset %0d", tb_cycle);
+  always @(negedge rst_n) begin
+    if (traffic_fd != 0) $fdisplay(traffic_fd, "reset %0d", tb_cycle);
+    read_error_seen = 0;
+  end
+
+  // A new read burst is one presented after a cycle with ARVALID low or with an AR handshake
+  function automatic void check_read_stop();
+    bit new_burst = axi_arvalid === 1'b1 && (arvalid_q !== 1'b1 || ar_fired_q);
+    if (pst_bf_probe_pkg::completions != completions_seen) begin
+      completions_seen = pst_bf_probe_pkg::completions;
+      read_error_seen = 0;
+    end
+    if (new_burst && read_error_seen && tb_cycle >= read_error_cycle + 2)
+      tb_fail($sformatf("read burst at %h presented in cycle %0d after the read error in cycle %0d",
+                        axi_araddr, tb_cycle, read_error_cycle));
+    if (axi_rvalid === 1'b1 && axi_rready === 1'b1 && axi_rresp !== 2'b00) begin
+      if (!read_error_seen) read_error_cycle = tb_cycle;
+      read_error_seen = 1;
+      if (aimed_read_error_cycle == 0) aimed_read_error_cycle = tb_cycle;
+    end
+    ar_fired_q = axi_arvalid === 1'b1 && axi_arready === 1'b1;
+  endfunction
 
   function automatic string base_name(string path);
     int last = path.len() - 1;
@@ -448,25 +482,41 @@ module tb_bf_top
 
   task automatic aim_response(output longint unsigned target);
     longint unsigned start = tb_cycle;
-    while (!u_memory.held_ready) wait_event_cycle(start, "the held write response");
+    bit release_b = aim_release != "r";
+    if (release_b) while (!u_memory.held_ready) wait_event_cycle(start, "the held write response");
     @(negedge clk);
     target = tb_cycle + AIM_LEAD_CYCLES;
     held_cycle = 0;
     aim_cycle = target;
-    fork
-      begin
-        while (tb_cycle + 2 < target) @(negedge clk);
-        u_memory.release_held = 1;
-      end
-    join_none
+    // The memory presents the first R beat after the hold ends, labelled by its handshake cycle
+    if (aim_release != "b") begin
+      aimed_read_error_cycle = 0;
+      u_memory.r_blocked_until = target + u_memory.cycle - tb_cycle;
+    end
+    if (release_b)
+      fork
+        begin
+          while (tb_cycle + 2 < target) @(negedge clk);
+          u_memory.release_held = 1;
+        end
+      join_none
   endtask
 
   task automatic check_aim(input longint unsigned target);
     longint unsigned start = tb_cycle;
-    while (held_cycle == 0) wait_event_cycle(start, "the released write response");
-    if (held_cycle != target)
-      script_fail($sformatf("the held write response went out in cycle %0d, aimed at %0d",
-                            held_cycle, target));
+    if (aim_release != "r") begin
+      while (held_cycle == 0) wait_event_cycle(start, "the released write response");
+      if (held_cycle != target)
+        script_fail($sformatf("the held write response went out in cycle %0d, aimed at %0d",
+                              held_cycle, target));
+    end
+    if (aim_release != "b") begin
+      while (aimed_read_error_cycle == 0) wait_event_cycle(start, "the released read error");
+      if (aimed_read_error_cycle != target)
+        script_fail($sformatf("the read error beat came in cycle %0d, aimed at %0d",
+                              aimed_read_error_cycle, target));
+    end
+    aim_release = "b";
     $fdisplay(timing_fd, "aim %0d %0d", target, u_apb.setup_cycle);
     $fflush(timing_fd);
   endtask
@@ -663,6 +713,18 @@ module tb_bf_top
     return 0;
   endfunction
 
+  // irq is registered from IRQ_STATUS and IRQ_ENABLE, so a change that an access makes at the edge
+  // ending its setup cycle X shows at irq from the edge ending X + 1, sampled in X + 2
+  task automatic expect_irq_edge(input bit rise);
+    longint unsigned edge_cycle;
+    expect_irq(rise);
+    edge_cycle = rise ? irq_rise_cycle : irq_fall_cycle;
+    if (edge_cycle != u_apb.setup_cycle + 2)
+      script_fail($sformatf("irq %s in cycle %0d after an access set up in cycle %0d, expected %0d",
+                            rise ? "rose" : "fell", edge_cycle, u_apb.setup_cycle,
+                            u_apb.setup_cycle + 2));
+  endtask
+
   // Hold an AXI channel off once count more of its handshakes have happened
   task automatic block_channel(input string channel, input longint unsigned count,
                                input longint unsigned cycles);
@@ -696,6 +758,9 @@ module tb_bf_top
 
   task automatic log_completion(input logic [31:0] entry, input logic [31:0] overflow,
                                 input logic [31:0] saturated);
+    if (overflow[31:24] != 0 || saturated[31:24] != 0 || entry[30:11] != 0)
+      script_fail($sformatf("COMPLETION %08h, COMPLETION_OVERFLOW %08h, COMPLETION_SATURATED %08h: bits outside their fields set",
+                            entry, overflow, saturated));
     if (!entry[31]) begin
       if (entry != 0) script_fail($sformatf("COMPLETION of an empty queue read %08h", entry));
       $fdisplay(completions_fd, "empty");
@@ -742,6 +807,17 @@ module tb_bf_top
       "expect_irq": begin
         expect_arguments(tokens, 1);
         expect_irq(logic'(decimal_argument(tokens, 1) != 0));
+      end
+      "expect_irq_edge": begin
+        expect_arguments(tokens, 1);
+        if (tokens[1] != "rise" && tokens[1] != "fall") script_fail("the edge must be rise or fall");
+        expect_irq_edge(tokens[1] == "rise");
+      end
+      "aim_release": begin
+        expect_arguments(tokens, 1);
+        if (tokens[1] != "b" && tokens[1] != "r" && tokens[1] != "rb")
+          script_fail("an aim releases b, r or rb");
+        aim_release = tokens[1];
       end
       "block": begin
         expect_arguments(tokens, 3);
