@@ -67,11 +67,15 @@ A case is a JSON object with these keys:
                                            reset once n more AR or AW handshakes have happened, with
                                            that traffic still in flight, then write d to a in the
                                            first cycle after rst_n rises (an ID read without it)
-    {"hold": tag}                          hold the write response of that push's last burst
+    {"hold": tag}                          hold the write response of that push's last burst, or
+                                           with "line", "band" and "burst" of that burst
     {"aim": offset, access}                release the held response in a cycle Y and put the
                                            access's setup phase in Y + offset, where "post" in
                                            offset stands for the measured latency from the last
-                                           write response to the completion's posting. The access
+                                           write response to the completion's posting. With
+                                           "release": "r" the aim releases the R channel, held off
+                                           before, so that its first beat (an armed read error)
+                                           comes in Y, and "rb" releases both in Y. The access
                                            is "push": job with "tag" (and "refused": true for a
                                            refused push), "pop": 1 or "empty", "abort": 1,
                                            "write": [addr, data], "read": [addr, expect, mask] or
@@ -85,9 +89,13 @@ A case is a JSON object with these keys:
                                            the cycle the next job's start condition held from its
                                            first AR and compares it with Y + offset.
     {"read": [addr, expect, mask]}, {"write": [addr, data]}, {"poll": [addr, expect, mask, cycles]}
-    {"irq": level}                         irq two cycles after the access before
+    {"irq": level}                         irq two cycles after the access before, or "rise" or
+                                           "fall" for an edge that must come exactly then
     {"block": [channel, count, cycles]}    hold AXI channel ar, r, aw, w or b off for the cycles,
                                            once count more of its handshakes have happened
+    {"block_reads_before": {"tag", "band", "angle", "cycles"}}
+                                           right after that push, hold R off from the first beat
+                                           of that load on
     {"register_rules": 1}                  every register's stored bits, byte strobes, read-only
                                            and unmapped words, each write read back
     {"load_bytes": job, "tag": t}          load the job's registers as the later push of that tag
@@ -476,6 +484,21 @@ def load_bytes(script, job, rng):
         script.shadow[offset] = value
 
 
+def load_words_before(job, band, angle):
+    """Read words of the loads that come before the load of this band and angle."""
+    stored = model.stored(job)
+    words = 0
+    for b in range(band + 1):
+        for a in range(stored["angles"]):
+            if (b, a) == (band, angle):
+                return words
+            start = model.window_start(job, b, a)
+            inside = sum(1 for first in range(start, start + stored["window"], model.WORD_SAMPLES)
+                         if 0 <= first < stored["record"])
+            words += inside * model.ELEMENTS
+    raise CaseError(f"no load of band {band} and angle {angle}")
+
+
 def line_dump_bytes(item, after):
     """Bytes of one line's dump in a frame dumped line by line: a guard, the line's samples rounded
     up to a whole beat, and the guard after."""
@@ -671,6 +694,11 @@ def generate(case_path, out):
             push(number, step, emit_push, step.get("aim"))
         elif key == "aim":
             offset = str(step["aim"])
+            release = step.get("release", "b")
+            if release not in ("b", "r", "rb"):
+                raise CaseError(f"step {number}: an aim releases b, r or rb")
+            if release != "b":
+                script.emit("aim_release", release)
             if "push" in step and step.get("refused"):
                 job = dict(jobs[step["push"]]["job"], tag=step["tag"])
                 if model.push_refusals(job):
@@ -713,6 +741,10 @@ def generate(case_path, out):
                 raise CaseError(f"step {number}: hold of tag {step['hold']}, never pushed")
             target = pushes[step["hold"]]
             address = last_write_address(jobs[target["name"]]["job"], target["out_base"])
+            if "line" in step:
+                job = jobs[target["name"]]["job"]
+                address = (target["out_base"] + step["line"] * job["out_pitch"]
+                           + 2 * model.BAND_SAMPLES * step["band"] + 256 * step.get("burst", 0))
             script.emit("hold_write", f"{address:x}")
         elif key in ("calibrate_post", "calibrate_start", "expect_post"):
             script.emit(key)
@@ -849,7 +881,18 @@ def generate(case_path, out):
         elif key == "expect_start":
             script.emit("expect_start", step["expect_start"])
         elif key == "irq":
-            script.emit("expect_irq", int(bool(step["irq"])))
+            if step["irq"] in ("rise", "fall"):
+                script.emit("expect_irq_edge", step["irq"])
+            else:
+                script.emit("expect_irq", int(bool(step["irq"])))
+        elif key == "block_reads_before":
+            spec = step["block_reads_before"]
+            target = pushes[spec["tag"]]
+            job = dict(jobs[target["name"]]["job"], tag=spec["tag"], out_base=target["out_base"])
+            # The memory has already put up the beat after the one whose handshake the block
+            # waits for, so it waits for one handshake fewer
+            beats = 2 * load_words_before(job, spec["band"], spec["angle"])
+            script.emit("block", "r", max(beats - 1, 0), spec["cycles"])
         elif key == "block":
             channel, count, cycles = step["block"]
             if channel not in ("ar", "r", "aw", "w", "b"):
