@@ -28,6 +28,10 @@ a prefix of them for a job that ends in error or abort. A read outside the recor
 twice or out of order, or a segment written out of turn then fails the case even where the output
 is right.
 
+In every case the testbench also fails a ``COMPLETION``, ``COMPLETION_OVERFLOW`` or
+``COMPLETION_SATURATED`` read with a bit set outside its fields, and a new read burst presented
+from the second cycle after a read error until the job's completion is posted.
+
 .. list-table:: Testbench parts
    :header-rows: 1
 
@@ -115,6 +119,10 @@ the ports whose cycle relations the specification fixes.
   fixed number of cycles after its start condition, measured once by a push to an idle block
   (``calibrate_start``), so the first AR shows the cycle in which a job started.
 
+* For a read error the memory holds the read data channel off from before the job's first beat,
+  or from the first beat of a chosen load on, with the error armed on that beat, and ends the hold
+  so that the beat's handshake falls in Y. A held write response can be released in the same Y.
+
 Each aimed case fails when its aim misses: the testbench checks that the held response went out
 in cycle Y and that the setup phase lay where it was aimed, and ``expect_post`` and
 ``expect_start`` fail when ``irq`` or the first AR come in another cycle.
@@ -149,6 +157,12 @@ in cycle Y and that the setup phase lay where it was aimed, and ``expect_post`` 
      - A geometry, angle, weight or window write in the access right after a push, since one APB
        port cannot carry both in one cycle
      - Every job runs with the values its push copied
+   * - ``collide_errors``
+     - Abort in the cycle of a read error, one cycle before and one after, abort in the cycle of
+       a write error on a job's first write response, and a read error and a write error in one
+       cycle
+     - Read error, aborted and read error, write error, and read error. No new read burst is
+       presented from the second cycle after a read error on.
    * - ``apb_back_to_back``
      - Push set up in the posting cycle right after a staging write, to a full queue whose head
        job leaves at the edge that ends that cycle
@@ -213,7 +227,7 @@ Cases
    * - ``error_read_mid_band``, ``error_read_first_window``, ``error_write``, ``error_abort``
      - Each error or abort, then a queued job that runs clean and bit-exact
    * - ``collide_push_start``, ``collide_completion``, ``collide_abort_finish``,
-       ``collide_abort_last_response``, ``collide_write_after_push``
+       ``collide_abort_last_response``, ``collide_write_after_push``, ``collide_errors``
      - Same-cycle requests, as listed under Aimed accesses
    * - ``apb_back_to_back``
      - Accesses set up right after the access phase before, each checked for the wait states
@@ -228,11 +242,10 @@ Cases
        read-write register, writes to the read-only words and to ``CONTROL`` without its action
        bits, and every unmapped word, each read back. A job loaded one byte at a time, with other
        data in the bytes outside the strobe, then runs bit-exact, and writes to ``COMPLETION`` and
-       to the pending bit leave its entry held.
-   * - ``irq_causes``
-     - ``irq`` two cycles after each access for each cause alone, both together and neither, with
-       the enables written while a cause is pending, the write-one-to-clear with ``apb_pstrb[0]``
-       low and high, and the completion cause over two entries and their pops
+       to the pending bit leave its entry held. Then ``irq`` for each cause alone, both together
+       and neither, with each edge that an access makes checked to come exactly two cycles after
+       its setup phase, the enables written while a cause is pending, the write-one-to-clear with
+       ``apb_pstrb[0]`` low and high, and the completion cause over two entries and their pops
    * - ``abort_moments``
      - An abort in the same write as a push to an idle block (the job completes done), while the
        head job waits for a completion entry (ignored, ``STATUS`` unchanged), right after a push
