@@ -265,10 +265,11 @@ Cases
      - A line pitch one block short of 2S refused for S = 256 and S = 2,048, and accepted at the
        edges: L = 192 with eight angles at both steering limits, W = 512, p_e of 1/64 sample,
        R = 32,768 with the window past the record's end, S = 2,048 with a pitch of exactly 2S,
-       and the output shift at 0 and 23. Element pitch, angle stride and line pitch near 4 GB
-       spread a job over 64 GB, with its last record ending at 2^40 and one unit past it
-       refused, and one line 2 GB below 2^40 with a 4 GB pitch is accepted, because only L - 1
-       pitches count. The generator lays such records out and dumps such lines one by one.
+       and the output shift at 23, and at 0 both saturated and with small unrounded sums. Element
+       pitch, angle stride and line pitch near 4 GB spread a job over 64 GB, with its last record
+       ending at 2^40 and one unit past it refused, and one line 2 GB below 2^40 with a 4 GB
+       pitch is accepted, because only L - 1 pitches count. The generator lays such records out
+       and dumps such lines one by one.
    * - ``geom_extremes``
      - z_0 at its largest with S = 2,048 and lines 900 samples to the side, the largest element
        pitch, time offsets at both ends of their field so that two windows read nothing, a weight
