@@ -159,10 +159,10 @@ in cycle Y and that the setup phase lay where it was aimed, and ``expect_post`` 
      - Every job runs with the values its push copied
    * - ``collide_errors``
      - Abort in the cycle of a read error, one cycle before and one after, abort in the cycle of
-       a write error on a job's first write response, and a read error and a write error in one
-       cycle
-     - Read error, aborted and read error, write error, and read error. No new read burst is
-       presented from the second cycle after a read error on.
+       a write error on a job's first write response, a read error and a write error in one
+       cycle, and ``STATUS`` read in the cycle after a read error and after a write error
+     - Read error, aborted and read error, write error, read error, and aborting set in both
+       reads. No new read burst is presented from the second cycle after a read error on.
    * - ``apb_back_to_back``
      - Push set up in the posting cycle right after a staging write, to a full queue whose head
        job leaves at the edge that ends that cycle
