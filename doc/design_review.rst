@@ -22,7 +22,12 @@ is kept here with its fix and the test or run that covers it.
      - Lane value in Q2.20 within 2^-19 of the exact NCC, a divider of 15 quotient bits, and the
        error budget with its curvature floor stated in the specification. Points below the floor
        are listed by the accuracy check, never dropped.
-     - Case ``corner_flat_lateral`` and the accuracy check of every case (``make test``), and the lane accuracy sweep of the ``normpeak`` unit test
+     - The flat point of the ``normpeak`` unit test (NCC 0.900, 0.910 and 0.905 at b = -1, 0 and
+       +1), whose record is checked against the model, whose fit the generator asserts to be
+       within 1/256 line of the double-precision fit, and the unit test's lane accuracy sweep.
+       Case ``corner_flat_lateral``, whose lateral NCC is equal on all seven rows (D = 0, fit
+       skipped), and the accuracy check of the cases ``accuracy``, ``corner_flat_lateral`` and
+       ``speckle_shifts`` (``make test``)
    * - 2
      - Windows scaled by 3 give the same exact NCC but different table entries, so the tie splits
        and the argmax picks (0, 2) instead of (0, 0). Separate lobes within 2^-19 of each other
@@ -57,12 +62,14 @@ is kept here with its fix and the test or run that covers it.
        requested at once, so search line 5 is complete after about 2,816 beats rather than 2,304.
      - minor
      - Job start budget restated at about 5,100 cycles, about 743,200 per frame pair.
-     - Case ``throughput_full``, four full-size frame pairs at 742,989 cycles each (``make test``)
+     - Case ``throughput_full``, which prints the cycles per frame pair averaged over four
+       full-size frame pairs (``make test``)
    * - 7
      - 737,280 / 821,000 is 89.8 %, so a run between 819,201 and 821,000 cycles meets the cycle
        figure but not the 90 % utilization figure.
      - minor
-     - Both figures are checked: at most 821,000 cycles and at most 819,200 cycles.
+     - Both figures are checked: at most 821,000 cycles, and at least 90 % utilization, which is
+       at most 819,200 cycles.
      - Case ``throughput_full`` prints and checks both figures (``make test``)
    * - 8
      - The corr and wstat drain buffers (6,510 and 10,416 bits per array) exceed 4,096 bits but load
@@ -70,7 +77,8 @@ is kept here with its fix and the test or run that covers it.
      - minor
      - They are parallel-load shift chains in flip-flops with no addressing. Addressed arrays over
        4,096 bits, such as the peak unit's store of lane values, sit behind the RAM wrapper.
-     - ``make synth`` lists the RAM macros and reports no inferred memory over 4,096 bits
+     - ``make synth``, whose summary counts the inferred memories over 4,096 bits and which fails
+       on any. The RAM macros are listed in its cell report, not in the summary.
    * - 9
      - The RMS axial target depends on the test pulse: about 0.039 sample at 4 samples per period
        and about 0.24 at 3.

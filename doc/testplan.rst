@@ -263,8 +263,9 @@ case reached its situation.
      - Cases or run
      - Cover point or check
    * - 1
-     - ``corner_flat_lateral``, the accuracy check of every case, the lane accuracy sweep of the
-       ``normpeak`` unit test
+     - ``corner_flat_lateral``, the accuracy check of ``accuracy``, ``corner_flat_lateral`` and
+       ``speckle_shifts``, and the flat point (NCC 0.900, 0.910 and 0.905) and lane accuracy
+       sweep of the ``normpeak`` unit test
      - ``c_tie_abs_b``, and the fits below the curvature floor listed by the check script
    * - 2
      - ``corner_ties``, the tie and 3x cases of the ``normpeak`` unit test
@@ -283,9 +284,10 @@ case reached its situation.
        ``c_read_error_after_write_error``
    * - 6
      - ``throughput_full``
-     - The figure ``cycles per frame pair`` of the check script. ``c_reads_eight`` shows the
-       full read window at job start in the smaller cases, because the coverage run leaves
-       ``throughput_full`` out.
+     - The figure ``cycles per frame pair`` of the check script. In the smaller cases
+       ``c_reads_eight`` shows the read manager at its limit of eight outstanding bursts, because
+       the coverage run leaves ``throughput_full`` out. No cover point ties that limit to the
+       job start.
    * - 7
      - ``throughput_full``
      - The figures ``cycles per frame pair`` and ``array utilization from cycles`` of the check
@@ -309,6 +311,9 @@ Port assertions
    * - ``a_reset_quiet``
      - Every VALID and READY output, ``apb_pready``, ``apb_pslverr`` and ``irq`` low while the
        synchronized reset is asserted
+   * - ``a_outputs_known``
+     - ``irq``, ``apb_pready``, ``apb_pslverr`` and every VALID and READY output known from the
+       third cycle after ``rst_n`` rises
    * - ``a_apb_ready``
      - ``apb_pready`` high from the third cycle after ``rst_n`` rises
    * - ``a_apb_error_push_only``
@@ -485,7 +490,8 @@ constant kernel in every third column.
 
 With ``awready_low_at_rerr`` the memory holds ``axi_awready`` low from 16 cycles before the read
 error is due, and it holds back the error beat itself until a write address is waiting, for at
-most 8,000 cycles. The error then always meets a stalled address.
+most 8,000 cycles. After that the error is given anyway and the case does not fail, so only
+``c_read_error_aw_stalled`` in ``make coverage`` shows that the error met a stalled address.
 
 Two errors of one job in different cycles are set up the same way. With ``werr_after_rerr`` the
 read error beat waits until a write response is queued, write responses wait while the read error
@@ -516,10 +522,9 @@ Exclusions are listed in ``dv/coverage_waivers.txt``, one per line with the file
 range (or the cover point) and the reason, and the run prints them with its report. An excluded
 line takes all its points out of both counts. The run fails when an exclusion matches no point or
 when every point it covers is hit. A stale line number or a point that has become reachable then
-shows up at once. Two RTL lines are excluded as unreachable at every built size (the one-beat drain
-mask of ``pst_corr`` and the lane value limit of ``pst_norm_lane``), and so are the two
-backpressure cover points, because the design holds ``axi_rready`` and ``axi_bready`` high out of
-reset.
+shows up at once. One RTL line is excluded as unreachable at every built size (the one-beat drain
+mask of ``pst_corr``), and so are the two backpressure cover points, because the design holds
+``axi_rready`` and ``axi_bready`` high out of reset.
 
 Settings
 --------
@@ -560,8 +565,9 @@ collector.
    * - ``werr_after_rerr``, ``rerr_after_werr``
      - Second error of the other kind after the case's read or write error, see above
 
-Without ``timeout_cycles`` the watchdog allows
-200,000 cycles plus 50,000 per job and 800 per record. A run also fails when a job makes no AXI
-progress for 20,000 cycles plus 16 times the two latencies.
+Without ``timeout_cycles`` the watchdog allows 200,000 cycles plus, for each job that is not
+refused, 50,000 cycles, 800 per record and eight read latencies per line, and a mid-traffic reset
+adds its start cycle. A run also fails when a job makes no AXI progress for 20,000 cycles plus 16
+times the two latencies.
 The failure message lists what was pending: the job's records and bursts, the queued read bursts
 per ID, waiting write data and responses, and the APB access in progress.
