@@ -183,7 +183,7 @@ figure rather than an event, the check script's figure stands in for the cover p
      - ``c_status_busy_read``, ``c_status_aborting_read``
    * - irq
      - With ``irq_check``, ``irq`` seen in the access cycle of every ``IRQ_STATUS`` read must equal
-       the OR of that value and ``IRQ_ENABLE``. With ``irq_sweep`` each cause under each enable,
+       the OR of that value's bits masked by ``IRQ_ENABLE``. With ``irq_sweep`` each cause under each enable,
        clears and pops checked cycle by cycle.
      - cases with ``irq_check``, ``irq_causes``, ``irq_w1c_collision``
      - ``c_irq``, ``c_irq_masked``, ``c_irq_rise_on_enable``, ``c_irq_fall_on_w1c``,
