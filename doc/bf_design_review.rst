@@ -27,8 +27,8 @@ finding is kept here with its fix and the test or run that covers it. Case names
        taken at the push. The push checks the whole set, including the angle range.
      - Cases ``tables_rewritten`` (four queued jobs, each bit-exact with its own set while the
        registers are rewritten), ``collide_write_after_push`` (a geometry or table write in the
-       access right after each push) and ``refused_pushes`` (each invalid field refused with
-       ``apb_pslverr``)
+       access right after each push), ``refused_pushes`` (each invalid field refused with
+       ``apb_pslverr``) and ``address_top_refused`` (records or frame past 2^40)
    * - 2
      - Five jobs are pushed (four queued and one running) and the interrupt is served late. The
        fifth completion, possibly a read error, finds the 4-entry completion queue full and is
@@ -37,8 +37,9 @@ finding is kept here with its fix and the test or run that covers it. Case names
      - A job starts only when a completion entry is free. A status bit shows the wait, the job
        queue stays full and further pushes are refused.
      - Cases ``completions_unread`` and ``collide_push_start`` (a push refused to a full queue in
-       the cycle the waiting job leaves it), and the assertion in ``pst_bf_csr_checker`` that
-       nothing is written to a full completion queue, on in every test
+       the cycle the waiting job leaves it), the assertion in ``pst_bf_csr_checker`` that nothing
+       is written to a full completion queue, on in every top-level case, and its proof by
+       induction at the proof size (``formal/bf_csr``, task ``queues``)
    * - 3
      - N = 1: angle 0 is both first and last. As first it only writes P and the write manager never
        gets data, so the job hangs. As last it reads stale sums from the previous band, job or
@@ -47,7 +48,9 @@ finding is kept here with its fix and the test or run that covers it. Case names
      - Read A when a ≠ 0, write A when a ≠ N - 1, output when a = N - 1, decoded on their own. A
        one-angle job rounds P with no accumulator access.
      - Cases ``small_one_angle`` and ``full_one_angle``, and the modes of the ``sum`` unit test
-       with 1, 2, 3 and 8 angles
+       with 1, 2, 3 and 8 angles. The proof ``formal/bf_sum_acc`` takes every group's read and
+       write flags free, so it covers the flag patterns of one- and two-angle jobs. The decode of
+       the flags from the angle index is checked in simulation only.
    * - 4
      - Registering every second adder-tree level puts a 29-bit and a 30-bit carry-propagate add in
        series, about 2.25 ns against 1.74 ns at the slow corner.
@@ -85,7 +88,8 @@ finding is kept here with its fix and the test or run that covers it. Case names
        consecutive reads alternate parity, so it always leaves in the next cycle. The architecture
        now states the rule.
      - Proof ``formal/bf_sum_acc`` (every read returns the sum last written to its pixel, with group
-       starts at free cycles, so any gap between groups), and the sum unit's bound checker in every test
+       starts at free cycles, so any gap between groups), and the sum unit's bound checker in every
+       top-level case and the sum unit test
    * - 8
      - Review of the array distribution change. The per-group job copy holds only the window length
        and the weight table. If a lane formed F |DX| from ``FNUM``, ``ELEM_PITCH``, ``X0`` and
@@ -93,5 +97,7 @@ finding is kept here with its fix and the test or run that covers it. Case names
      - minor
      - None needed in the RTL: the seed unit delivers F |DX| with each seed (``aperture`` in
        ``bf_seed_t``), and the lane reads no other job field. The architecture now says so.
-     - Cases with a random weight table and F from 1.0 to 7.0 (``tables_rewritten``) and the
-       throughput geometry at F = 1.5 (``throughput``), bit-exact against the model
+     - Cases ``tables_rewritten`` (random weight tables, jobs run at F of 1.0 to 2.75, while the
+       F = 7.0 of its last register set is only loaded and never run),
+       ``geom_window_formula_lateral`` (F = 4.0) and ``throughput`` (F = 1.5), bit-exact against
+       the model

@@ -154,9 +154,11 @@ Only the two hardest units have testbenches of their own. ``dv/bf/unit/lane`` ru
 against its own seeds, a channel buffer model and the specification's formulas, and compares the
 lane's receive distance with (isqrt(RT) + 1) >> 1 at every depth over the whole allowed geometry at
 full width, including z_0 of exactly 16 samples and the largest lateral offset. ``dv/bf/unit/sum``
-checks the accumulator banking and the three modes with 1 to 8 angles, short bands, partial
-groups, gaps between tokens, the angle interlock at its minimum, every output shift and saturation
-both ways, at the reduced size and at the full size.
+runs at one size of its own, 8 elements, 16-sample bands and 8 lines. It checks the accumulator
+banking and the three modes with 1, 2, 3, 4, 5 and 8 angles, partial groups, gaps between tokens,
+the angle interlock at its minimum, the output shifts 0, 3 to 9, 11, 12 and 23, and saturation both
+ways. At 16-sample bands no band can be shorter than the others, so short last bands are left to
+the cases.
 
 Cases
 -----
@@ -223,8 +225,8 @@ Cases
        queue and a waiting job. Each time the first access after ``rst_n`` rises writes a
        register of the next job, which is pushed right after and runs bit-exact.
    * - ``backpressure``
-     - Stalls on every channel, 200-cycle read latency and slow write responses over several bands
-       and angles
+     - Stalls on every channel, 200-cycle read latency and slow write responses over three bands
+       (the last one short) and two angles
    * - ``write_backpressure``
      - Writes so slow (90 % stalls, 400-cycle responses) that both transpose buffers fill and the
        sequencer must hold groups of the last angle until a buffer is free
