@@ -3,8 +3,9 @@ Beamformer design review
 
 The beamformer's plan was reviewed before design work by a reader who had only the requirements
 and the plan. The reader worked concrete cases through it in normal operation, at the limits, on
-errors and mode changes, and against the budgets, and reported the faults that could be shown. Each
-finding is kept here with its fix and the test or run that covers it. Case names refer to
+errors and mode changes, and against the budgets, and reported the faults that could be shown.
+Findings 7 and 8 come from a later review of the change to the array distribution. Each finding is
+kept here with its fix and the test or run that covers it. Case names refer to
 ``dv/tests/cases/bf``.
 
 .. list-table::
@@ -92,10 +93,10 @@ finding is kept here with its fix and the test or run that covers it. Case names
        top-level case and the sum unit test
    * - 8
      - Review of the array distribution change. The per-group job copy holds only the window length
-       and the weight table. If a lane formed F |DX| from ``FNUM``, ``ELEM_PITCH``, ``X0`` and
+       and the weight table. If a lane formed F \|DX\| from ``FNUM``, ``ELEM_PITCH``, ``X0`` and
        ``LINE_PITCH`` of its job port, it would read zeros and weight every pair with entry 0.
      - minor
-     - None needed in the RTL: the seed unit delivers F |DX| with each seed (``aperture`` in
+     - None needed in the RTL: the seed unit delivers F \|DX\| with each seed (``aperture`` in
        ``bf_seed_t``), and the lane reads no other job field. The architecture now says so.
      - Cases ``tables_rewritten`` (random weight tables, jobs run at F of 1.0 to 2.75, while the
        F = 7.0 of its last register set is only loaded and never run),
