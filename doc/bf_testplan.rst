@@ -256,7 +256,7 @@ cover statements are named ``c_bf_*`` and counted by ``make coverage`` like the 
      - ``small_partial_group``, ``geom_partial_group_20``
    * - ``c_bf_window_overflow``, ``c_bf_saturated``
      - A completion with the overflow flag, a nonzero saturated count
-     - ``geom_window_short``, ``small_s16``, ``error_write``
+     - ``geom_window_short``, ``small_s16``, ``small_partial_group``
    * - ``c_bf_status_read_error``, ``c_bf_status_write_error``, ``c_bf_status_aborted``,
        ``c_bf_rresp_error``, ``c_bf_bresp_error``, ``c_bf_push_refused``
      - Each error at its port and in the completion, and a refused push
@@ -275,7 +275,7 @@ cover statements are named ``c_bf_*`` and counted by ``make coverage`` like the 
      - ``completions_unread``, ``collide_push_start``, ``reset_in_flight``, ``small_one_line``
    * - ``c_bf_writes_stalled_reads_in_flight``
      - AW or W stalled while read bursts are outstanding
-     - ``backpressure``, ``write_backpressure``
+     - ``backpressure``
    * - ``c_bf_read_ends_at_top``, ``c_bf_write_ends_at_top``
      - A read or write burst that ends exactly at 2^40
      - ``address_top_records``, ``address_top_frame``
