@@ -372,7 +372,7 @@ A missed point fails the target.
      - excluded, see below
    * - ``c_w_before_aw_handshake``
      - W beat accepted while its address waits
-     - ``err_awready_low``, ``err_write``, ``stalls_all_channels``
+     - ``err_awready_low``, ``stalls_all_channels``, ``stalls_in_order``
    * - ``c_odd_last_beat``
      - Last beat with ``axi_wstrb`` 00FF
      - ``small_l1_s16``, ``small_sizes``, ``stalls_all_channels``
@@ -424,7 +424,7 @@ A missed point fails the target.
      - every case
    * - ``c_status_busy_read``, ``c_status_aborting_read``
      - ``STATUS`` read with busy set, and with aborting set
-     - every case with more than one job, ``status_abort_poll``
+     - most cases with more than one job, ``status_abort_poll``
    * - ``c_irq``
      - ``irq`` rising
      - every case
@@ -434,7 +434,7 @@ A missed point fails the target.
    * - ``c_irq_rise_on_enable``, ``c_irq_fall_on_w1c``, ``c_irq_fall_on_pop``
      - ``irq`` rising in the cycle after an ``IRQ_ENABLE`` write, falling after a W1C and after a
        pop
-     - ``irq_causes`` (all three), every case (pop)
+     - ``irq_causes`` (all three), most cases (pop)
    * - ``c_w1c_strobe_gated``
      - W1C of pending causes with ``apb_pstrb[0]`` low while ``irq`` is high
      - ``irq_causes``
@@ -444,7 +444,7 @@ A missed point fails the target.
      - ``irq_w1c_collision``
    * - ``c_reset_mid_job``, ``c_reset_with_reads``
      - ``rst_n`` falls while a job runs, and while read bursts are outstanding
-     - ``reset_mid_traffic``, ``cov_reset_reads``, ``reset_one_cycle`` (all both)
+     - ``cov_reset_reads``, ``reset_one_cycle`` (both), ``reset_mid_traffic`` (a job only)
    * - ``c_reset_with_writes``
      - ``rst_n`` falls while write bursts are outstanding
      - ``reset_mid_write``
