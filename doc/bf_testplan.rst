@@ -179,9 +179,11 @@ Only the two hardest units have testbenches of their own. ``dv/bf/unit/lane`` ru
 against its own seeds, a channel buffer model and the specification's formulas, and compares the
 lane's receive distance with (isqrt(RT) + 1) >> 1 at every depth over the whole allowed geometry at
 full width, including z_0 of exactly 16 samples and the largest lateral offset. ``dv/bf/unit/sum``
-checks the accumulator banking and the three modes with 1 to 8 angles, short bands, partial
-groups, gaps between tokens, the angle interlock at its minimum, every output shift and saturation
-both ways, at the reduced size and at the full size.
+runs at one size of its own, 8 elements, 16-sample bands and 8 lines. It checks the accumulator
+banking and the three modes with 1, 2, 3, 4, 5 and 8 angles, partial groups, gaps between tokens,
+the angle interlock at its minimum, the output shifts 0, 3 to 9, 11, 12 and 23, and saturation both
+ways. At 16-sample bands no band can be shorter than the others, so short last bands are left to
+the cases.
 
 Cases
 -----
@@ -285,8 +287,8 @@ Cases
        queue and a waiting job. Each time the first access after ``rst_n`` rises writes a
        register of the next job, which is pushed right after and runs bit-exact.
    * - ``backpressure``
-     - Stalls on every channel, 200-cycle read latency and slow write responses over several bands
-       and angles
+     - Stalls on every channel, 200-cycle read latency and slow write responses over three bands
+       (the last one short) and two angles
    * - ``write_backpressure``
      - Writes so slow (90 % stalls, 400-cycle responses) that both transpose buffers fill and the
        sequencer must hold groups of the last angle until a buffer is free
@@ -316,7 +318,7 @@ cover statements are named ``c_bf_*`` and counted by ``make coverage`` like the 
      - ``small_partial_group``, ``geom_partial_group_20``
    * - ``c_bf_window_overflow``, ``c_bf_saturated``
      - A completion with the overflow flag, a nonzero saturated count
-     - ``geom_window_short``, ``small_s16``, ``error_write``
+     - ``geom_window_short``, ``small_s16``, ``small_partial_group``
    * - ``c_bf_status_read_error``, ``c_bf_status_write_error``, ``c_bf_status_aborted``,
        ``c_bf_rresp_error``, ``c_bf_bresp_error``, ``c_bf_push_refused``
      - Each error at its port and in the completion, and a refused push
@@ -335,7 +337,7 @@ cover statements are named ``c_bf_*`` and counted by ``make coverage`` like the 
      - ``completions_unread``, ``collide_push_start``, ``reset_in_flight``, ``small_one_line``
    * - ``c_bf_writes_stalled_reads_in_flight``
      - AW or W stalled while read bursts are outstanding
-     - ``backpressure``, ``write_backpressure``
+     - ``backpressure``
    * - ``c_bf_read_ends_at_top``, ``c_bf_write_ends_at_top``
      - A read or write burst that ends exactly at 2^40
      - ``address_top_records``, ``address_top_frame``

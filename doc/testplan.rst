@@ -183,7 +183,7 @@ figure rather than an event, the check script's figure stands in for the cover p
      - ``c_status_busy_read``, ``c_status_aborting_read``
    * - irq
      - With ``irq_check``, ``irq`` seen in the access cycle of every ``IRQ_STATUS`` read must equal
-       the OR of that value and ``IRQ_ENABLE``. With ``irq_sweep`` each cause under each enable,
+       the OR of that value's bits masked by ``IRQ_ENABLE``. With ``irq_sweep`` each cause under each enable,
        clears and pops checked cycle by cycle.
      - cases with ``irq_check``, ``irq_causes``, ``irq_w1c_collision``
      - ``c_irq``, ``c_irq_masked``, ``c_irq_rise_on_enable``, ``c_irq_fall_on_w1c``,
@@ -263,8 +263,9 @@ case reached its situation.
      - Cases or run
      - Cover point or check
    * - 1
-     - ``corner_flat_lateral``, the accuracy check of every case, the lane accuracy sweep of the
-       ``normpeak`` unit test
+     - ``corner_flat_lateral``, the accuracy check of ``accuracy``, ``corner_flat_lateral`` and
+       ``speckle_shifts``, and the flat point (NCC 0.900, 0.910 and 0.905) and lane accuracy
+       sweep of the ``normpeak`` unit test
      - ``c_tie_abs_b``, and the fits below the curvature floor listed by the check script
    * - 2
      - ``corner_ties``, the tie and 3x cases of the ``normpeak`` unit test
@@ -283,9 +284,10 @@ case reached its situation.
        ``c_read_error_after_write_error``
    * - 6
      - ``throughput_full``
-     - The figure ``cycles per frame pair`` of the check script. ``c_reads_eight`` shows the
-       full read window at job start in the smaller cases, because the coverage run leaves
-       ``throughput_full`` out.
+     - The figure ``cycles per frame pair`` of the check script. In the smaller cases
+       ``c_reads_eight`` shows the read manager at its limit of eight outstanding bursts, because
+       the coverage run leaves ``throughput_full`` out. No cover point ties that limit to the
+       job start.
    * - 7
      - ``throughput_full``
      - The figures ``cycles per frame pair`` and ``array utilization from cycles`` of the check
@@ -309,6 +311,9 @@ Port assertions
    * - ``a_reset_quiet``
      - Every VALID and READY output, ``apb_pready``, ``apb_pslverr`` and ``irq`` low while the
        synchronized reset is asserted
+   * - ``a_outputs_known``
+     - ``irq``, ``apb_pready``, ``apb_pslverr`` and every VALID and READY output known from the
+       third cycle after ``rst_n`` rises
    * - ``a_apb_ready``
      - ``apb_pready`` high from the third cycle after ``rst_n`` rises
    * - ``a_apb_error_push_only``
@@ -367,7 +372,7 @@ A missed point fails the target.
      - excluded, see below
    * - ``c_w_before_aw_handshake``
      - W beat accepted while its address waits
-     - ``err_awready_low``, ``err_write``, ``stalls_all_channels``
+     - ``err_awready_low``, ``stalls_all_channels``, ``stalls_in_order``
    * - ``c_odd_last_beat``
      - Last beat with ``axi_wstrb`` 00FF
      - ``small_l1_s16``, ``small_sizes``, ``stalls_all_channels``
@@ -419,7 +424,7 @@ A missed point fails the target.
      - every case
    * - ``c_status_busy_read``, ``c_status_aborting_read``
      - ``STATUS`` read with busy set, and with aborting set
-     - every case with more than one job, ``status_abort_poll``
+     - most cases with more than one job, ``status_abort_poll``
    * - ``c_irq``
      - ``irq`` rising
      - every case
@@ -429,7 +434,7 @@ A missed point fails the target.
    * - ``c_irq_rise_on_enable``, ``c_irq_fall_on_w1c``, ``c_irq_fall_on_pop``
      - ``irq`` rising in the cycle after an ``IRQ_ENABLE`` write, falling after a W1C and after a
        pop
-     - ``irq_causes`` (all three), every case (pop)
+     - ``irq_causes`` (all three), most cases (pop)
    * - ``c_w1c_strobe_gated``
      - W1C of pending causes with ``apb_pstrb[0]`` low while ``irq`` is high
      - ``irq_causes``
@@ -439,7 +444,7 @@ A missed point fails the target.
      - ``irq_w1c_collision``
    * - ``c_reset_mid_job``, ``c_reset_with_reads``
      - ``rst_n`` falls while a job runs, and while read bursts are outstanding
-     - ``reset_mid_traffic``, ``cov_reset_reads``, ``reset_one_cycle`` (all both)
+     - ``cov_reset_reads``, ``reset_one_cycle`` (both), ``reset_mid_traffic`` (a job only)
    * - ``c_reset_with_writes``
      - ``rst_n`` falls while write bursts are outstanding
      - ``reset_mid_write``
@@ -485,7 +490,8 @@ constant kernel in every third column.
 
 With ``awready_low_at_rerr`` the memory holds ``axi_awready`` low from 16 cycles before the read
 error is due, and it holds back the error beat itself until a write address is waiting, for at
-most 8,000 cycles. The error then always meets a stalled address.
+most 8,000 cycles. After that the error is given anyway and the case does not fail, so only
+``c_read_error_aw_stalled`` in ``make coverage`` shows that the error met a stalled address.
 
 Two errors of one job in different cycles are set up the same way. With ``werr_after_rerr`` the
 read error beat waits until a write response is queued, write responses wait while the read error
@@ -516,10 +522,9 @@ Exclusions are listed in ``dv/coverage_waivers.txt``, one per line with the file
 range (or the cover point) and the reason, and the run prints them with its report. An excluded
 line takes all its points out of both counts. The run fails when an exclusion matches no point or
 when every point it covers is hit. A stale line number or a point that has become reachable then
-shows up at once. Two RTL lines are excluded as unreachable at every built size (the one-beat drain
-mask of ``pst_corr`` and the lane value limit of ``pst_norm_lane``), and so are the two
-backpressure cover points, because the design holds ``axi_rready`` and ``axi_bready`` high out of
-reset.
+shows up at once. One RTL line is excluded as unreachable at every built size (the one-beat drain
+mask of ``pst_corr``), and so are the two backpressure cover points, because the design holds
+``axi_rready`` and ``axi_bready`` high out of reset.
 
 Settings
 --------
@@ -560,8 +565,9 @@ collector.
    * - ``werr_after_rerr``, ``rerr_after_werr``
      - Second error of the other kind after the case's read or write error, see above
 
-Without ``timeout_cycles`` the watchdog allows
-200,000 cycles plus 50,000 per job and 800 per record. A run also fails when a job makes no AXI
-progress for 20,000 cycles plus 16 times the two latencies.
+Without ``timeout_cycles`` the watchdog allows 200,000 cycles plus, for each job that is not
+refused, 50,000 cycles, 800 per record and eight read latencies per line, and a mid-traffic reset
+adds its start cycle. A run also fails when a job makes no AXI progress for 20,000 cycles plus 16
+times the two latencies.
 The failure message lists what was pending: the job's records and bursts, the queued read bursts
 per ID, waiting write data and responses, and the APB access in progress.
