@@ -171,7 +171,7 @@ lookup. The last segment weight is therefore written 10 cycles after the segment
 taken its own, well before the next segment starts. The same multiplier gives the walk its first
 growth, 4 u (2 RX + u - 1), so the growth needs no correction after the product.
 
-The seed unit forms F |DX| with each line's seed (``aperture`` in ``bf_seed_t``), so the lane
+The seed unit forms F \|DX\| with each line's seed (``aperture`` in ``bf_seed_t``), so the lane
 reads no geometry register and its job copy needs only the window length and the weight table.
 
 A lane is split into units of one job each, and ``pst_bf_lane`` only wires them.

@@ -435,7 +435,7 @@ otherwise:
 * the output shift is at most 23;
 * p_e is not zero, p_l is from 1 to 224 (3.5 samples), z_0 is at least 1,024 (16 samples) and F
   is at least 32 (1.0);
-* for every angle a below N, |sin θ_a| is at most 11,207 and cos θ_a is at least 30,792 (20° in
+* for every angle a below N, \|sin θ_a\| is at most 11,207 and cos θ_a is at least 30,792 (20° in
   Q1.15);
 * the job's channel records and its output frame lie below 2^40, that is
   ``CH_BASE + (N - 1) × ANGLE_STRIDE + (E - 1) × CH_PITCH + 2R`` and
@@ -558,8 +558,8 @@ Interpolation
 Apodization
   For the 16-sample segment j = k >> 4, ZS_j = Z0 + 512 j in Q6 is the depth of its first sample
   and RZ_j = floor(2^26 / ZS_j) its reciprocal (at most 2^16). The weight index of line l and
-  element e in segment j is idx = (F5 × |DX| × RZ_j) >> 26, and the weight is
-  wt = WEIGHT[idx] for idx below 32 and 0 otherwise. idx approximates 64 F |x_l - x_e| / z_s, so
+  element e in segment j is idx = (F5 × \|DX\| × RZ_j) >> 26, and the weight is
+  wt = WEIGHT[idx] for idx below 32 and 0 otherwise. idx approximates 64 F \|x_l - x_e\| / z_s, so
   the aperture half-width is about z / (2F).
 
 Pixel sum
@@ -589,7 +589,7 @@ Lane samples and overflow
   weight or a masked line are never counted.
 
 Ranges
-  With the register limits above, z_k lies from 16 to 3,072 samples, |x_l - x_e| is below 3,740
+  With the register limits above, z_k lies from 16 to 3,072 samples, \|x_l - x_e\| is below 3,740
   samples, RT is below 2^39, RX below 2^19, D and n within ±2^17, TXACC within ±2^39, and the
   products v × wt within ±2^23. The receive distance advances by 0 to 33 in Q6 from one depth to
   the next, and the change of that advance is -1 to +2 once z is at least 16 samples, which the
@@ -597,7 +597,7 @@ Ranges
 
 Window length for software
   The job's W must cover the spread of delays of a band. A sufficient length is
-  W = 16 × ceil((B + 19 + |x_(L-1) - x_0| × max|sin θ_a| + z_max × (sqrt(1 + 1/(4F^2)) - 1)) / 16),
+  W = 16 × ceil((B + 19 + \|x_(L-1) - x_0\| × max\|sin θ_a\| + z_max × (sqrt(1 + 1/(4F^2)) - 1)) / 16),
   where z_max is the depth of the frame's last sample, because within a band the transmit and
   depth terms grow by at most B - 1 samples, the lateral term spans the line positions, the
   aperture adds at most r - z for a nonzero weight, and the rounding of WS and of the delays adds at
