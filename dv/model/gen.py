@@ -17,6 +17,7 @@ FRAME_ALIGN = 4096
 # Guard lines and line tails get at most this many junk words, so that huge pitches stay sparse
 JUNK_WORDS_MAX = 2048
 OUT_ALIGN = 256
+ADDRESS_LIMIT = 1 << 40
 DEFAULT_MEMORY_BASE = 0x10_0000
 STATUS_TOKENS = {0: "0", 1: "1", 2: "2", "refused": "refused", "reset": "reset"}
 
@@ -216,11 +217,13 @@ class Memory:
         return base
 
     def put_line(self, address, words16):
-        """Store 16-bit words from a 16-byte aligned address."""
+        """Store 16-bit words from a 16-byte aligned address. Guard words past the top of the
+        40-bit space are left out, because no address reaches them."""
         words16 = np.asarray(words16, np.uint16)
         beats = words16.reshape(-1, 8)[:, ::-1].astype(">u2").tobytes().hex()
         for beat in range(len(words16) // 8):
-            self.words[address + 16 * beat] = beats[32 * beat:32 * beat + 32]
+            if address + 16 * beat < ADDRESS_LIMIT:
+                self.words[address + 16 * beat] = beats[32 * beat:32 * beat + 32]
 
     def junk(self, address, count):
         self.put_line(address, self.rng.integers(0, 1 << 16, count))
@@ -239,6 +242,8 @@ class Memory:
         # Guard lines and line tails hold junk that must never reach a record
         self.junk(base - pitch, min(pitch // 2, JUNK_WORDS_MAX))
         self.junk(base + lines * pitch, min(pitch // 2, JUNK_WORDS_MAX))
+        if base + (lines - 1) * pitch + 2 * samples > ADDRESS_LIMIT:
+            raise CaseError(f"frame at {base:#x} runs past the 40-bit address space")
         for line in range(lines):
             self.put_line(base + line * pitch, words[line])
             if pitch > 2 * samples:
@@ -357,35 +362,64 @@ def build(case, out):
     if reset_seen != ("reset_at_cycle" in tb):
         raise CaseError("after_reset jobs and tb reset_at_cycle go together")
 
-    # Error addresses
-    if "read_error" in case:
-        error = case["read_error"]
+    # Error addresses, each with its response code (2 SLVERR unless given). A read error with
+    # rest set also answers every later beat of its burst with an error.
+    errors = []
+    read_errors = listed(case.get("read_error"))
+    write_errors = listed(case.get("write_error"))
+    read_error_jobs = {error["job"] for error in read_errors}
+    for error in read_errors:
         job = jobs[error["job"]]
         base = job["ref_base"] if error["stream"] == "ref" else job["search_base"]
         if not 0 <= error["line"] < job["lines"] or 16 * error["beat"] >= 2 * job["samples"]:
             raise CaseError("read error outside the frame")
-        tb["rerr_addr"] = base + error["line"] * job["pitch"] + 16 * error["beat"]
+        address = base + error["line"] * job["pitch"] + 16 * error["beat"]
         if job["status"] not in (1, "reset"):
             raise CaseError("the job with the read error must expect status 1 or a reset")
-        check_first_reader(jobs, error["job"], tb["rerr_addr"])
-    if "write_error" in case:
-        error = case["write_error"]
+        check_first_reader(jobs, error["job"], address)
+        errors.append(("rerr_addr", address))
+        errors.append(("rerr_resp", response_code(error)))
+        if error.get("rest"):
+            errors.append(("rerr_rest", 1))
+    for error in write_errors:
         job = jobs[error["job"]]
         if 256 * error["burst"] >= 8 * job["points"]:
             raise CaseError("write error past the last record")
-        tb["werr_addr"] = job["out_base"] + 256 * error["burst"]
-        expected = 1 if tb.get("rerr_werr_same_cycle") else 2
-        if job["status"] not in (expected, "reset"):
-            raise CaseError(f"the job with the write error must expect status {expected}")
+        errors.append(("werr_addr", job["out_base"] + 256 * error["burst"]))
+        errors.append(("werr_resp", response_code(error)))
+        expected = {1 if tb.get("rerr_werr_same_cycle") else 2, "reset"}
+        if error["job"] in read_error_jobs:
+            expected |= {1, 2}
+        if job["status"] not in expected:
+            allowed = ", ".join(sorted(map(str, expected)))
+            raise CaseError(f"the job with the write error must expect status {allowed}")
     tb.setdefault("seed", seed)
     if "timeout_cycles" not in tb:
         accepted = [job for job in jobs if job["status"] != "refused"]
         total = sum(estimate_cycles(job, tb) for job in accepted)
         tb["timeout_cycles"] = 2 * total + tb.get("reset_at_cycle", 0) + 50000
 
+    for job in jobs:
+        if job["status"] != "refused" and job["out_base"] + 8 * job["points"] > ADDRESS_LIMIT:
+            raise CaseError(f"job {job['index']}: records run past the 40-bit address space")
+
     check_expectations(case, jobs, pairs)
-    write_outputs(out, memory, jobs, tb, case)
+    write_outputs(out, memory, jobs, tb, errors)
     return jobs, pairs
+
+
+def listed(value):
+    if value is None:
+        return []
+    return value if isinstance(value, list) else [value]
+
+
+def response_code(error):
+    code = int(error.get("resp", 2))
+    if code not in (1, 2, 3):
+        raise CaseError(f"error response {code}: the errors are EXOKAY (1), SLVERR (2) and "
+                        "DECERR (3)")
+    return code
 
 
 def check_first_reader(jobs, target, address):
@@ -452,7 +486,7 @@ def count_condition(job, tracking, name):
     return int(np.sum(fields[name]))
 
 
-def write_outputs(out, memory, jobs, tb, case):
+def write_outputs(out, memory, jobs, tb, errors):
     out.mkdir(parents=True, exist_ok=True)
     memory.write(out / "memory.hex")
     with open(out / "jobs.txt", "w") as handle:
@@ -471,6 +505,8 @@ def write_outputs(out, memory, jobs, tb, case):
                 handle.writelines(lines)
     with open(out / "tb.cfg", "w") as handle:
         for key, value in tb.items():
+            handle.write(f"{key} {value}\n")
+        for key, value in errors:
             handle.write(f"{key} {value}\n")
 
 

@@ -49,9 +49,13 @@ module pst_tb_axi_memory
     int beats;
     int done;
     int error_beat = -1;
+    bit error_rest;
+    bit first_error;
+    logic [1:0] error_resp = 2'b10;
     bit error;
     int records;
     longint unsigned ready_cycle;
+    longint unsigned order;
   endclass
 
   typedef struct packed {
@@ -75,19 +79,47 @@ module pst_tb_axi_memory
 
   pst_tb_job aw_owner;
   bit aw_owner_valid;
+  pst_tb_job ar_owner;
+  bit ar_owner_valid;
   int last_rid;
 
-  // Error injection, once per test
+  // Error injection, each listed error once
+  bit rerr_pending[$];
+  bit werr_pending[$];
   bit rerr_armed;
   bit rerr_given;
+  bit rerr_first_given;
+  longint unsigned rerr_first_cycle;
   bit rerr_due_valid;
   longint unsigned rerr_due;
   longint unsigned rerr_given_cycle;
   bit werr_armed;
   bit werr_given;
+  longint unsigned werr_given_cycle;
 
   int reads_accepted;
   int writes_accepted;
+
+  // Read bursts finished while an older burst of the other ID has not given a beat
+  longint unsigned read_order;
+  int read_overtakes;
+
+  // Long stalls per channel: 0 AR, 1 R within a burst, 2 AW, 3 W within a burst, 4 B
+  localparam int LONG_STALL_CHANNELS = 5;
+  longint unsigned stall_until[LONG_STALL_CHANNELS];
+  longint unsigned stall_next[LONG_STALL_CHANNELS];
+  int stalls_started[LONG_STALL_CHANNELS];
+  longint unsigned stall_hits[LONG_STALL_CHANNELS];
+  bit w_mid_burst;
+  bit r_long;
+  bit b_long;
+
+  // With final_hold the last response of a clean job waits until final_release, which the
+  // collector sets, so that it can place a pop on the clock edge of the job's completion
+  bit final_hold;
+  bit final_waiting;
+  longint unsigned final_release;
+  int final_responses;
 
   // Error response on the last block of a job, for its cover point
   logic write_error_last;
@@ -120,8 +152,55 @@ module pst_tb_axi_memory
     scoreboard = sb;
     rerr_armed = cfg.rerr_enable;
     werr_armed = cfg.werr_enable;
+    foreach (cfg.rerr_addrs[i]) rerr_pending.push_back(1);
+    foreach (cfg.werr_addrs[i]) werr_pending.push_back(1);
+    for (int c = 0; c < LONG_STALL_CHANNELS; c++)
+      stall_next[c] = longint'(c) * longint'(cfg.long_stall_period) / LONG_STALL_CHANNELS;
     attached = 1;
   endtask
+
+  // A long stall starts on a channel with a transfer pending once its period has passed. An address
+  // channel is held from the end of the period, because its VALID may rise only for the cycle of
+  // its handshake, and the stall runs its length from the first address that waits.
+  function automatic bit long_stall(int channel, bit pending, bit armed = 0);
+    if ((config_h.long_stall_channels & (1 << channel)) == 0) return 0;
+    if (tb_cycle < stall_until[channel]) return 1;
+    if (tb_cycle < stall_next[channel]) return 0;
+    if (!pending) return armed;
+    stall_until[channel] = tb_cycle + longint'(config_h.long_stall_cycles);
+    stall_next[channel] = tb_cycle + longint'(config_h.long_stall_period);
+    stalls_started[channel]++;
+    return 1;
+  endfunction
+
+  function automatic bit read_mid_burst();
+    for (int i = 0; i < 2; i++) begin
+      pst_tb_burst burst = read_head(i);
+      if (burst != null && burst.done > 0 && read_ready(i)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Each channel of the long stall list must have been held while it had a transfer to make
+  function automatic void final_check();
+    string names[LONG_STALL_CHANNELS] = '{"AR", "R", "AW", "W", "B"};
+    for (int c = 0; c < LONG_STALL_CHANNELS; c++)
+      if ((config_h.long_stall_channels & (1 << c)) != 0 && stall_hits[c] == 0)
+        tb_fail($sformatf("no long stall of %s met a pending transfer (%0d started)", names[c],
+                          stalls_started[c]));
+    if (config_h.id_read_latency(0) != config_h.id_read_latency(1) && read_overtakes == 0)
+      tb_fail("read latencies differ per ID, but no read burst overtook an older burst of the other ID");
+    foreach (rerr_pending[i])
+      if (rerr_pending[i])
+        tb_fail($sformatf("read error at %h never given", config_h.rerr_addrs[i]));
+    foreach (werr_pending[i])
+      if (werr_pending[i])
+        tb_fail($sformatf("write error at %h never given", config_h.werr_addrs[i]));
+    $display("AXI memory: %0d read bursts overtook an older burst of the other ID; long stalls started %0d %0d %0d %0d %0d, cycles held against a transfer %0d %0d %0d %0d %0d",
+             read_overtakes, stalls_started[0], stalls_started[1], stalls_started[2],
+             stalls_started[3], stalls_started[4], stall_hits[0], stall_hits[1], stall_hits[2],
+             stall_hits[3], stall_hits[4]);
+  endfunction
 
   function automatic bit stall();
     return config_h.stall_percent > 0 && ($urandom % 100) < config_h.stall_percent;
@@ -146,6 +225,11 @@ module pst_tb_axi_memory
     return response_queue.size() > 0 && tb_cycle + 1 >= response_queue[0].ready_cycle;
   endfunction
 
+  function automatic bit final_response(pst_tb_burst burst);
+    return !burst.error && !burst.owner.error_seen &&
+        burst.owner.bursts_answered + 1 == burst.owner.blocks;
+  endfunction
+
   // Address channel rules common to both directions
   function automatic void check_address(string channel, logic [39:0] address, logic [7:0] length,
                                         logic [2:0] size, logic [1:0] burst);
@@ -168,23 +252,28 @@ module pst_tb_axi_memory
     int id = int'(axi_arid);
 
     check_address("AR", axi_araddr, axi_arlen, axi_arsize, axi_arburst);
-    if (id > 1) tb_fail($sformatf("AR at %h with ID %0d, expected 0 or 1", axi_araddr, id));
-    burst.owner = scoreboard.read_owner(id, axi_araddr);
-    if (burst.owner == null)
-      tb_fail($sformatf(
-              "AR ID %0d at %h lies in no frame of a running or queued job", id, axi_araddr));
+    burst.owner = ar_owner;
+    ar_owner_valid = 0;
     burst.address = axi_araddr;
     burst.id = id;
     burst.beats = int'(axi_arlen) + 1;
-    burst.ready_cycle = tb_cycle + longint'(config_h.read_latency);
+    burst.ready_cycle = tb_cycle + longint'(config_h.id_read_latency(id));
+    burst.order = read_order++;
     scoreboard.read_burst(burst.owner, id, burst.address, burst.beats);
 
-    if (rerr_armed && config_h.rerr_addr >= burst.address &&
-        config_h.rerr_addr < burst.address + 16 * burst.beats) begin
-      burst.error_beat = int'((config_h.rerr_addr - burst.address) / 16);
-      rerr_armed = 0;
-      rerr_due_valid = 1;
-      rerr_due = burst.ready_cycle + longint'(burst.error_beat);
+    foreach (config_h.rerr_addrs[i])
+    if (rerr_pending[i] && burst.error_beat < 0 && config_h.rerr_addrs[i] >= burst.address &&
+        config_h.rerr_addrs[i] < burst.address + 16 * burst.beats) begin
+      burst.error_beat = int'((config_h.rerr_addrs[i] - burst.address) / 16);
+      burst.error_resp = config_h.rerr_resps[i];
+      burst.error_rest = config_h.rerr_rests[i];
+      rerr_pending[i] = 0;
+      if (i == 0) begin
+        burst.first_error = 1;
+        rerr_armed = 0;
+        rerr_due_valid = 1;
+        rerr_due = burst.ready_cycle + longint'(burst.error_beat);
+      end
     end
 
     if (id == 0) read_queue_0.push_back(burst);
@@ -195,11 +284,19 @@ module pst_tb_axi_memory
   function automatic void retire_read_beat();
     int id = int'(axi_rid);
     pst_tb_burst burst = read_head(id);
+    pst_tb_burst other = read_head(1 - id);
 
-    if (burst.error_beat == burst.done) begin
-      tb_info($sformatf("read error given on ID %0d at %h", id, burst.address + 16 * burst.done));
+    if (other != null && other.order < burst.order && other.done == 0 && burst.done + 1 == burst.beats)
+      read_overtakes++;
+    if (axi_rresp != RESP_OKAY) begin
+      tb_info($sformatf("read error %b given on ID %0d at %h", axi_rresp, id,
+                        burst.address + 16 * burst.done));
+      if (!rerr_given) rerr_given_cycle = tb_cycle;
       rerr_given = 1;
-      rerr_given_cycle = tb_cycle;
+      if (burst.first_error && !rerr_first_given) begin
+        rerr_first_given = 1;
+        rerr_first_cycle = tb_cycle;
+      end
       scoreboard.error_given(burst.owner);
     end
     burst.done++;
@@ -220,9 +317,12 @@ module pst_tb_axi_memory
     burst.id = int'(axi_awid);
     burst.beats = int'(axi_awlen) + 1;
     scoreboard.write_burst(burst.owner, burst.address, burst.beats);
-    if (werr_armed && config_h.werr_addr == burst.address) begin
+    foreach (config_h.werr_addrs[i])
+    if (werr_pending[i] && config_h.werr_addrs[i] == burst.address) begin
       burst.error = 1;
-      werr_armed  = 0;
+      burst.error_resp = config_h.werr_resps[i];
+      werr_pending[i] = 0;
+      if (i == 0) werr_armed = 0;
     end
     write_queue.push_back(burst);
     aw_owner_valid = 0;
@@ -283,19 +383,42 @@ module pst_tb_axi_memory
   function automatic void retire_response();
     pst_tb_burst burst = response_queue.pop_front();
     if (burst.error) begin
-      tb_info($sformatf("write error given for the burst at %h", burst.address));
+      tb_info($sformatf("write error %b given for the burst at %h", burst.error_resp, burst.address));
       if (burst.address == burst.owner.out_base + BLOCK_BYTES * longint'(burst.owner.blocks - 1))
         write_error_last = 1;
+      if (!werr_given) werr_given_cycle = tb_cycle;
       werr_given = 1;
       scoreboard.error_given(burst.owner);
+    end
+    if (final_response(burst)) begin
+      final_responses++;
+      final_release = 0;
     end
     scoreboard.write_response(burst.owner, !burst.error, burst.records);
   endfunction
 
   function automatic bit awready_held();
+    if (config_h.awready_low_at_werr) begin
+      if (werr_given) return tb_cycle + 1 < werr_given_cycle + AWREADY_HOLD_CYCLES;
+      return response_ready() && response_queue[0].error;
+    end
     if (!config_h.awready_low_at_rerr) return 0;
     if (rerr_given) return tb_cycle + 1 < rerr_given_cycle + AWREADY_HOLD_CYCLES;
     return rerr_due_valid && tb_cycle + 1 + AWREADY_HOLD_CYCLES >= rerr_due;
+  endfunction
+
+  // With arready_low_at_rerr ARREADY is held low around the read error as AWREADY is above
+  function automatic bit arready_held();
+    if (!config_h.arready_low_at_rerr) return 0;
+    if (rerr_first_given) return tb_cycle + 1 < rerr_first_cycle + AWREADY_HOLD_CYCLES;
+    return rerr_due_valid && tb_cycle + 1 + AWREADY_HOLD_CYCLES >= rerr_due;
+  endfunction
+
+  // With awready_low_at_werr the write error waits until a write address is stuck behind it
+  function automatic bit write_error_waits_for_aw();
+    return config_h.awready_low_at_werr && !werr_given && response_ready() &&
+        response_queue[0].error && !(axi_awvalid && !axi_awready) &&
+        tb_cycle < response_queue[0].ready_cycle + RERR_WAIT_LIMIT;
   endfunction
 
   // With AWREADY held low the read error waits until a write address is stuck behind it. A block
@@ -304,6 +427,8 @@ module pst_tb_axi_memory
   function automatic bit read_error_waits();
     if (config_h.werr_after_rerr)
       return response_queue.size() == 0 && tb_cycle < rerr_due + RERR_WAIT_LIMIT;
+    if (config_h.arready_low_at_rerr)
+      return !(axi_arvalid && !axi_arready) && tb_cycle < rerr_due + RERR_WAIT_LIMIT;
     return config_h.awready_low_at_rerr && !(axi_awvalid && !axi_awready) &&
         tb_cycle < rerr_due + RERR_WAIT_LIMIT;
   endfunction
@@ -339,7 +464,8 @@ module pst_tb_axi_memory
       if (candidate[i] && read_error_next(i)) r_error_ready = 1;
     end
 
-    for (int i = 0; i < 2; i++) if (read_error_next(i) && read_error_waits()) candidate[i] = 0;
+    for (int i = 0; i < 2; i++)
+      if (read_error_next(i) && read_head(i).first_error && read_error_waits()) candidate[i] = 0;
 
     // Without interleave a started burst keeps the channel
     if (!config_h.interleave)
@@ -357,7 +483,7 @@ module pst_tb_axi_memory
     if (r_free) begin
       if (pair_now) begin
         for (int i = 0; i < 2; i++) if (candidate[i] && read_error_next(i)) id = i;
-      end else if (!stall()) begin
+      end else if (!stall() && !r_long) begin
         if (candidate[0] && candidate[1]) id = config_h.interleave ? 1 - last_rid : last_rid;
         else if (candidate[0]) id = 0;
         else if (candidate[1]) id = 1;
@@ -374,7 +500,9 @@ module pst_tb_axi_memory
           burst.error_beat = burst.done;
         r_id_next = AXI_ID_W'(id);
         r_data_next = memory.read(burst.address + 16 * longint'(burst.done));
-        r_resp_next = burst.error_beat == burst.done ? RESP_SLVERR : RESP_OKAY;
+        r_resp_next = burst.error_beat >= 0 && (burst.error_beat == burst.done ||
+                                                burst.error_rest && burst.done > burst.error_beat)
+            ? burst.error_resp : RESP_OKAY;
         r_last_next = burst.done == burst.beats - 1;
         last_rid = id;
       end
@@ -382,12 +510,15 @@ module pst_tb_axi_memory
 
     b_update = b_free;
     if (b_free) begin
-      b_valid_next = response_ready() && (pair_now || (!(same_cycle && response_queue[0].error) && !stall()))
-          && !write_error_waits() && !responses_held();
+      final_waiting = final_hold && response_ready() && final_response(response_queue[0]) &&
+          (final_release == 0 || tb_cycle < final_release);
+      b_valid_next = !final_waiting && response_ready() && (pair_now || (!(same_cycle && response_queue[0].error) && !stall()
+          && !b_long)) && !write_error_waits() && !write_error_waits_for_aw() && !responses_held();
       if (b_valid_next && config_h.werr_after_rerr && rerr_given && !werr_given)
         response_queue[0].error = 1;
       b_id_next = b_valid_next ? AXI_ID_W'(response_queue[0].id) : '0;
-      b_resp_next = b_valid_next && response_queue[0].error ? RESP_SLVERR : RESP_OKAY;
+      if (b_valid_next && config_h.bid_random) b_id_next = AXI_ID_W'($urandom);
+      b_resp_next = b_valid_next && response_queue[0].error ? response_queue[0].error_resp : RESP_OKAY;
     end
   endfunction
 
@@ -410,6 +541,8 @@ module pst_tb_axi_memory
       response_queue.delete();
       beat_queue.delete();
       aw_owner_valid = 0;
+      ar_owner_valid = 0;
+      w_mid_burst = 0;
       reset_seen = 1;
     end else if (attached && reset_seen) begin
       if (!seeded) begin
@@ -419,7 +552,17 @@ module pst_tb_axi_memory
 
       write_error_last = 0;
 
-      // Handshakes of the cycle just ended
+      // Handshakes of the cycle just ended. An address belongs to the job that offered it, which may
+      // have seen an error by the time of the handshake.
+      if (axi_arvalid && !ar_owner_valid) begin
+        if (int'(axi_arid) > 1)
+          tb_fail($sformatf("AR at %h with ID %0d, expected 0 or 1", axi_araddr, axi_arid));
+        ar_owner = scoreboard.read_owner(int'(axi_arid), axi_araddr);
+        if (ar_owner == null)
+          tb_fail($sformatf(
+                  "AR ID %0d at %h lies in no frame of a running or queued job", axi_arid, axi_araddr));
+        ar_owner_valid = 1;
+      end
       if (axi_arvalid && axi_arready) accept_read();
       if (axi_rvalid && axi_rready) retire_read_beat();
       if (axi_awvalid && !aw_owner_valid) begin
@@ -430,14 +573,26 @@ module pst_tb_axi_memory
         aw_owner_valid = 1;
       end
       if (axi_awvalid && axi_awready) accept_write_address();
-      if (axi_wvalid && axi_wready) beat_queue.push_back('{axi_wdata, axi_wstrb, axi_wlast});
+      if (axi_wvalid && axi_wready) begin
+        beat_queue.push_back('{axi_wdata, axi_wstrb, axi_wlast});
+        w_mid_burst = !axi_wlast;
+      end
       match_write_beats();
       if (axi_bvalid && axi_bready) retire_response();
 
+      // Cycles in which a long stall holds back a transfer
+      if (axi_arvalid && !axi_arready && tb_cycle < stall_until[0]) stall_hits[0]++;
+      if (!axi_rvalid && tb_cycle < stall_until[1] && read_mid_burst()) stall_hits[1]++;
+      if (axi_awvalid && !axi_awready && tb_cycle < stall_until[2]) stall_hits[2]++;
+      if (axi_wvalid && !axi_wready && tb_cycle < stall_until[3]) stall_hits[3]++;
+      if (!axi_bvalid && tb_cycle < stall_until[4] && response_ready()) stall_hits[4]++;
+
       // Next cycle
-      axi_arready <= !stall();
-      axi_awready <= !stall() && !awready_held();
-      axi_wready  <= !stall();
+      axi_arready <= !stall() && !arready_held() && !long_stall(0, axi_arvalid, 1);
+      axi_awready <= !stall() && !awready_held() && !long_stall(2, axi_awvalid, 1);
+      axi_wready  <= !stall() && !long_stall(3, axi_wvalid && w_mid_burst);
+      r_long = long_stall(1, read_mid_burst());
+      b_long = long_stall(4, response_ready());
       drive_responses();
       if (r_update) begin
         axi_rvalid <= r_valid_next;

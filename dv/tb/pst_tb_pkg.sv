@@ -77,6 +77,25 @@ package pst_tb_pkg;
     longint unsigned rerr_addr;
     bit werr_enable;
     longint unsigned werr_addr;
+
+    // Every injected error, in file order. A resp or rest line applies to the error above it.
+    longint unsigned rerr_addrs[$];
+    logic [1:0] rerr_resps[$];
+    bit rerr_rests[$];
+    longint unsigned werr_addrs[$];
+    logic [1:0] werr_resps[$];
+    bit bid_random;
+    int ref_read_latency = -1;
+    int search_read_latency = -1;
+    int long_stall_cycles;
+    int long_stall_period;
+    int long_stall_channels;
+    bit staging_sweep;
+    bit push_at_start_room;
+    bit pop_post_sweep;
+    bit arready_low_at_rerr;
+    bit reset_write_first;
+    bit awready_low_at_werr;
     bit rerr_werr_same_cycle;
     bit awready_low_at_rerr;
     bit reset_enable;
@@ -119,13 +138,44 @@ package pst_tb_pkg;
           "interleave": interleave = value != 0;
           "write_latency": write_latency = int'(value);
           "rerr_addr": begin
+            if (!rerr_enable) rerr_addr = value;
             rerr_enable = 1;
-            rerr_addr   = value;
+            rerr_addrs.push_back(value);
+            rerr_resps.push_back(2'b10);
+            rerr_rests.push_back(0);
+          end
+          "rerr_resp": begin
+            if (rerr_resps.size() == 0 || value < 1 || value > 3)
+              tb_fail($sformatf("tb.cfg: rerr_resp %0d without a read error or not 1 to 3", value));
+            rerr_resps[$] = 2'(value);
+          end
+          "rerr_rest": begin
+            if (rerr_rests.size() == 0) tb_fail("tb.cfg: rerr_rest without a read error");
+            rerr_rests[$] = value != 0;
           end
           "werr_addr": begin
+            if (!werr_enable) werr_addr = value;
             werr_enable = 1;
-            werr_addr   = value;
+            werr_addrs.push_back(value);
+            werr_resps.push_back(2'b10);
           end
+          "werr_resp": begin
+            if (werr_resps.size() == 0 || value < 1 || value > 3)
+              tb_fail($sformatf("tb.cfg: werr_resp %0d without a write error or not 1 to 3", value));
+            werr_resps[$] = 2'(value);
+          end
+          "bid_random": bid_random = value != 0;
+          "ref_read_latency": ref_read_latency = int'(value);
+          "search_read_latency": search_read_latency = int'(value);
+          "long_stall_cycles": long_stall_cycles = int'(value);
+          "long_stall_period": long_stall_period = int'(value);
+          "long_stall_channels": long_stall_channels = int'(value);
+          "staging_sweep": staging_sweep = value != 0;
+          "push_at_start_room": push_at_start_room = value != 0;
+          "pop_post_sweep": pop_post_sweep = value != 0;
+          "arready_low_at_rerr": arready_low_at_rerr = value != 0;
+          "reset_write_first": reset_write_first = value != 0;
+          "awready_low_at_werr": awready_low_at_werr = value != 0;
           "rerr_werr_same_cycle": rerr_werr_same_cycle = value != 0;
           "awready_low_at_rerr": awready_low_at_rerr = value != 0;
           "reset_at_cycle": begin
@@ -153,6 +203,14 @@ package pst_tb_pkg;
       if (write_latency < 1) write_latency = 1;
       if (stall_percent > 95) stall_percent = 95;
       if (reset_cycles < 1) reset_cycles = 1;
+      if (long_stall_channels != 0 && (long_stall_cycles < 1 || long_stall_period <= long_stall_cycles))
+        tb_fail("tb.cfg: long stalls need a length and a longer period");
+    endfunction
+
+    function int id_read_latency(int id);
+      if (id == 0 && ref_read_latency >= 0) return ref_read_latency < 1 ? 1 : ref_read_latency;
+      if (id == 1 && search_read_latency >= 0) return search_read_latency < 1 ? 1 : search_read_latency;
+      return read_latency;
     endfunction
   endclass
 
@@ -229,6 +287,8 @@ package pst_tb_pkg;
     bit [LINE_BEATS_MAX-1:0] line_read[2][];
     int beats_read[2];
     int bursts_outstanding;
+    longint unsigned last_read_offset[2];
+    bit read_started[2];
 
     bit closed;
     bit error_seen;
@@ -474,6 +534,19 @@ package pst_tb_pkg;
                 beats,
                 expected_beats
                 ));
+      // Each stream requests its lines in line order and each line from its start
+      if (job.read_started[stream] && offset <= job.last_read_offset[stream])
+        tb_fail($sformatf(
+                "%s: read ID %0d at %h (line %0d byte %0d) comes after the burst at offset %0h of the frame, out of line order",
+                job.name(),
+                stream,
+                address,
+                line,
+                start,
+                job.last_read_offset[stream]
+                ));
+      job.read_started[stream] = 1;
+      job.last_read_offset[stream] = offset;
       for (int b = first; b < first + beats; b++) begin
         if (job.line_read[stream][line][b])
           tb_fail($sformatf(
@@ -524,6 +597,14 @@ package pst_tb_pkg;
       if (job.block_issued[block])
         tb_fail($sformatf(
                 "%s: write burst for block %0d at %h issued twice", job.name(), block, address));
+      if (block != job.bursts_issued)
+        tb_fail($sformatf(
+                "%s: write burst for block %0d at %h issued after %0d blocks, out of raster order",
+                job.name(),
+                block,
+                address,
+                job.bursts_issued
+                ));
       if (beats != job.block_beats(block))
         tb_fail($sformatf(
                 "%s: write burst at %h (block %0d) has %0d beats, expected %0d",
@@ -576,6 +657,8 @@ package pst_tb_pkg;
       int status = int'(entry[9:8]);
 
       if (!entry[31]) tb_fail($sformatf("COMPLETION read %08h without the valid bit", entry));
+      if (entry[30:10] != 0)
+        tb_fail($sformatf("COMPLETION read %08h, bits 30:10 must be zero", entry));
       if (!jobs_open()) tb_fail($sformatf("completion %08h with no job running or queued", entry));
       job = runs[next_completion];
       if (job.status == STATUS_ABANDONED)
