@@ -272,6 +272,38 @@ module pst_tb_apb_driver
     busy = 0;
   endtask
 
+  // A write as the first access after a reset, started on the edge where rst_n rises. It must see
+  // two wait states like the read above and then complete normally.
+  task automatic write_after_reset(input logic [7:0] addr, input logic [31:0] data);
+    longint unsigned setup = tb_cycle + 1;
+    int waits;
+
+    busy = 1;
+    access_start_cycle = tb_cycle;
+    access_addr = addr;
+    apb_psel = 1;
+    apb_penable = 0;
+    apb_pwrite = 1;
+    apb_paddr = addr;
+    apb_pwdata = data;
+    apb_pstrb = 4'hF;
+    apb_pprot = 3'h0;
+
+    @(negedge clk);
+    apb_penable = 1;
+    @(posedge clk);
+    count_waits(epoch, setup, $sformatf("APB write of %02h after reset", addr), waits);
+    if (apb_pslverr !== 1'b0)
+      tb_fail($sformatf("APB write of %02h after reset: PSLVERR seen", addr));
+    if (waits != 2)
+      tb_fail($sformatf(
+              "APB write of %02h after reset: expected completion in the third access cycle, seen in cycle %0d",
+              addr,
+              waits + 1
+              ));
+    busy = 0;
+  endtask
+
   final
     $display("APB: %0d accesses, %0d set up right after the access before, at most %0d wait states",
              access_count, chained_count, largest_waits);

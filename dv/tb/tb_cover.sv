@@ -125,6 +125,15 @@ module tb_cover #(
     end
   end
 
+  // A read error earlier in the burst of each ID
+  logic [1:0] read_error_in_burst_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_error_in_burst_q <= '0;
+    else if (read_beat)
+      read_error_in_burst_q[axi_rid[0]] <= !axi_rlast && (read_error || read_error_in_burst_q[axi_rid[0]]);
+  end
+
   // Errors seen since the job started
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,8 +216,22 @@ module tb_cover #(
   cover property (@(posedge clk) disable iff (!rst_n) read_error && axi_awvalid && !axi_awready);
   c_write_error_after_read_error :
   cover property (@(posedge clk) disable iff (!rst_n) write_error && read_error_seen && !read_error);
+  c_read_error_decerr :
+  cover property (@(posedge clk) disable iff (!rst_n) read_beat && axi_rresp == 2'b11);
+  c_read_error_exokay :
+  cover property (@(posedge clk) disable iff (!rst_n) read_beat && axi_rresp == 2'b01);
+  c_write_error_decerr :
+  cover property (@(posedge clk) disable iff (!rst_n) axi_bvalid && axi_bready && axi_bresp == 2'b11);
+  c_write_error_exokay :
+  cover property (@(posedge clk) disable iff (!rst_n) axi_bvalid && axi_bready && axi_bresp == 2'b01);
+  c_read_errors_in_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) read_error && read_error_in_burst_q[axi_rid[0]]);
   c_read_error_after_write_error :
   cover property (@(posedge clk) disable iff (!rst_n) read_error && write_error_seen && !write_error);
+  c_read_error_ar_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) read_error && axi_arvalid && !axi_arready);
+  c_write_error_aw_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) write_error && axi_awvalid && !axi_awready);
   c_write_error_last_block :
   cover property (@(posedge clk) disable iff (!rst_n) tb_write_error_last);
 
@@ -265,6 +288,12 @@ module tb_cover #(
   cover property (@(posedge clk) disable iff (!rst_n) push_done && apb_pstrb == 0 && !apb_pslverr);
   c_push_refused_at_start :
   cover property (@(posedge clk) disable iff (!rst_n) push_setup && csr_unit_start ##1 apb_pslverr);
+  c_push_accepted_at_start :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      push_setup && csr_unit_start && csr_job_level < QUEUE_FULL ##1 push_done && !apb_pslverr);
+  c_completion_post_on_pop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      completion_setup && csr_done_level != 0 ##1 csr_done_level == $past(csr_done_level));
   c_completion_post_on_empty_pop :
   cover property (@(posedge clk) disable iff (!rst_n) completion_setup && csr_done_level == 0 ##1 csr_done_level == 1);
   c_push_to_full_queue :

@@ -254,7 +254,95 @@ module tb_top;
     repeat (cycles - 1) @(posedge clk);
     @(negedge clk);
     rst_n = 1;
-    u_apb.read_id_after_reset();
+    if (config_h.reset_write_first) begin
+      u_apb.write_after_reset(REG_TAG, 32'h0000_00A5);
+      u_apb.read_expect(REG_TAG, 32'h0000_00A5, "TAG written by the first access after reset");
+      u_apb.write(REG_TAG, '0);
+    end else begin
+      u_apb.read_id_after_reset();
+    end
+  endtask
+
+  // Every byte strobe on every read-write register while jobs run and wait in the queue, then the
+  // unmapped and read-only addresses. The staging values change under the queued jobs, which keep
+  // their own copies.
+  task automatic staging_sweep();
+    logic [7:0] writable[12] = '{
+        REG_REF_BASE_LO,
+        REG_REF_BASE_HI,
+        REG_SEARCH_BASE_LO,
+        REG_SEARCH_BASE_HI,
+        REG_OUT_BASE_LO,
+        REG_OUT_BASE_HI,
+        REG_PITCH,
+        REG_LINES,
+        REG_SAMPLES,
+        REG_THRESHOLD,
+        REG_TAG,
+        REG_IRQ_ENABLE
+    };
+    logic [31:0] widths[12] = '{
+        32'hFFFF_FFFF,
+        32'h0000_00FF,
+        32'hFFFF_FFFF,
+        32'h0000_00FF,
+        32'hFFFF_FFFF,
+        32'h0000_00FF,
+        32'hFFFF_FFFF,
+        32'h0000_00FF,
+        32'h0000_0FFF,
+        32'h0000_FFFF,
+        32'h0000_00FF,
+        32'h0000_0007
+    };
+    logic [7:0] read_only[6] = '{REG_ID, REG_CONFIG, REG_COMPLETION, REG_LEVELS, REG_STATUS,
+                                 REG_RECORDS};
+    int unsigned caller_epoch = u_apb.epoch;
+    logic [31:0] value;
+    logic [31:0] data;
+    logic [31:0] bytes;
+    logic [31:0] levels;
+    logic [2:0] enable_saved = irq_enable;
+
+    u_apb.read(REG_LEVELS, levels);
+    tb_info($sformatf("staging sweep with LEVELS %08h", levels));
+    foreach (writable[r]) begin
+      if (writable[r] == REG_IRQ_ENABLE) value = 32'(irq_enable);
+      else value = u_apb.staged[writable[r]];
+      for (int strobe = 0; strobe < 16; strobe++) begin
+        data = $urandom;
+        for (int b = 0; b < 4; b++) bytes[8*b+:8] = {8{strobe[b]}};
+        value = (value & ~bytes | data & bytes) & widths[r];
+
+        // The collector's irq check takes the new enables from the first access after the write
+        u_apb.write(writable[r], data, 4'(strobe));
+        if (writable[r] == REG_IRQ_ENABLE) irq_enable = value[2:0];
+        u_apb.read_expect(writable[r], value, $sformatf(
+                          "register %02h after writing %08h with PSTRB %04b during a job",
+                          writable[r], data, 4'(strobe)));
+        if (u_apb.epoch != caller_epoch) return;
+      end
+      if (writable[r] != REG_IRQ_ENABLE) u_apb.staged[writable[r]] = value;
+    end
+    u_apb.write(REG_IRQ_ENABLE, 32'(enable_saved));
+    irq_enable = enable_saved;
+
+    for (int address = 0; address < 256; address += 4) begin
+      if (mapped(8'(address))) continue;
+      u_apb.read_expect(8'(address), '0, $sformatf("unmapped %02h during a job", address));
+    end
+    u_apb.read_expect(REG_ID, ID_VALUE, "ID during a job");
+    u_apb.read_expect(REG_CONFIG, CONFIG_VALUE, "CONFIG during a job");
+    u_apb.read_expect(REG_PUSH, '0, "PUSH during a job");
+    u_apb.read_expect(REG_LEVELS, levels, "LEVELS after the staging sweep", 32'h0000_000F);
+
+    // Read-only and unmapped writes during the job, including COMPLETION, which must not pop
+    u_apb.read(REG_LEVELS, levels);
+    foreach (read_only[i]) u_apb.write(read_only[i], '1);
+    for (int address = 0; address < 256; address += 4) if (!mapped(8'(address))) u_apb.write(8'(address), '1);
+    u_apb.read_expect(REG_LEVELS, levels, "LEVELS after writes to read-only and unmapped addresses during a job");
+    u_apb.read_expect(REG_ID, ID_VALUE, "ID after writes during a job");
+    u_apb.read_expect(REG_CONFIG, CONFIG_VALUE, "CONFIG after writes during a job");
   endtask
 
   task automatic wait_for_queue_space(input int unsigned era_epoch);
@@ -271,6 +359,7 @@ module tb_top;
     pst_tb_job job;
     bit refused;
     bit ok;
+    bit swept;
 
     foreach (scoreboard.jobs[i]) begin
       job = scoreboard.jobs[i];
@@ -279,6 +368,12 @@ module tb_top;
 
       pusher_state = $sformatf("waiting for queue space for job %0d", job.number);
       if (job.status != STATUS_REFUSED) wait_for_queue_space(era_epoch);
+      if (job.status == STATUS_REFUSED && config_h.staging_sweep && !swept) begin
+        pusher_state = $sformatf("sweeping the staging registers before job %0d", job.number);
+        staging_sweep();
+        swept = 1;
+        if (u_apb.epoch != era_epoch) break;
+      end
       pusher_state = $sformatf("pushing job %0d", job.number);
       era_started  = 1;
       u_apb.push_job(job, refused, ok);
@@ -471,6 +566,7 @@ module tb_top;
       collect_w1c_spam(era_epoch);
       return;
     end
+
     if (config_h.pop_at_end) hold_completions(era_epoch);
     forever begin
       if (u_apb.epoch != era_epoch || pushing_done && popped == accepted) return;
@@ -568,6 +664,51 @@ module tb_top;
     collector(era_epoch);
   endtask
 
+  // As above with room in the job queue: the push set up in the start cycle of the head job must be
+  // accepted, and the queue keeps its level because one job leaves and one enters
+  task automatic run_push_at_start_room();
+    int unsigned era_epoch = u_apb.epoch;
+    int queued = scoreboard.jobs.size() - QUEUE_DEPTH - 1;
+    logic [31:0] entry;
+    bit refused;
+    bit ok;
+
+    if (queued < 1 || queued >= QUEUE_DEPTH)
+      tb_fail("push_at_start_room: the case must list 8 jobs, 1 to 7 queued behind them and one more");
+    foreach (scoreboard.jobs[i])
+      if (scoreboard.jobs[i].status != STATUS_DONE)
+        tb_fail("push_at_start_room: every job must be expected to complete with status 0");
+    accepted = 0;
+    popped = 0;
+    pushing_done = 0;
+    era_started = 1;
+
+    pusher_state = "filling the completion queue";
+    for (int i = 0; i < QUEUE_DEPTH; i++) push_expect(scoreboard.jobs[i]);
+    wait_for_levels(32'h0000_0800, "LEVELS with 8 completions");
+    pusher_state = "queueing jobs behind the full completion queue";
+    for (int i = QUEUE_DEPTH; i < QUEUE_DEPTH + queued; i++) push_expect(scoreboard.jobs[i]);
+    u_apb.read_expect(REG_LEVELS, 32'h0000_0800 | 32'(queued), "LEVELS with the completion queue full");
+    u_apb.read_expect(REG_STATUS, '0, "STATUS busy with the completion queue full", 32'h1);
+
+    pusher_state = "pushing in the start cycle";
+    u_apb.stage_job(scoreboard.jobs[QUEUE_DEPTH+queued], ok);
+    u_apb.pop_completion(entry);
+    void'(scoreboard.completion(entry, tb_cycle));
+    popped++;
+    u_apb.push(refused, ok);
+    if (refused)
+      tb_fail("push in the start cycle of the head job with room in the queue: refused, expected accepted");
+    scoreboard.job_pushed(scoreboard.jobs[QUEUE_DEPTH+queued]);
+    accepted++;
+    u_apb.read_expect(REG_LEVELS, 32'h0000_0700 | 32'(queued), "LEVELS after the push in the start cycle");
+    u_apb.read_expect(REG_STATUS, {16'h0, scoreboard.jobs[QUEUE_DEPTH].tag, 8'h01},
+                      "STATUS with the head job started", 32'h0000_FF01);
+    pusher_state = "done";
+    pushing_done = 1;
+    collector(era_epoch);
+  endtask
+
   // Address rules the port checker leaves out: AWVALID drops for a cycle after each handshake, and
   // after an error response no address is offered for the first time more than two cycles later
   // until the next job starts.
@@ -654,6 +795,131 @@ module tb_top;
       end
       if (!pushing_done) repeat (2) @(posedge clk);
     end
+  endtask
+
+  // Pops that meet a completion on one clock edge with entries in the queue, seen on the CSR's
+  // completion level: a pop alone lowers it, and with the post it stays
+  int pop_post_collisions;
+  logic pop_setup_q;
+  logic [3:0] done_level_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_setup_q <= 0;
+    end else begin
+      if (pop_setup_q && u_dut.u_csr.done_level == done_level_q) pop_post_collisions++;
+      pop_setup_q <= apb_psel && !apb_penable && !apb_pwrite && apb_paddr[7:2] == REG_COMPLETION[7:2]
+          && u_dut.u_csr.done_level != 0;
+      done_level_q <= u_dut.u_csr.done_level;
+    end
+  end
+
+  // Start an access whose setup cycle is the given one, as labelled by the APB driver
+  task automatic wait_for_setup(input longint unsigned setup, output bit late);
+    @(negedge clk);
+    late = tb_cycle + 2 > setup;
+    while (tb_cycle + 2 < setup) @(negedge clk);
+  endtask
+
+  // Pops placed on the clock edge that posts a completion, with 7 down to 1 entries queued. This
+  // run pushes the jobs itself, so that nothing else holds the bus, and the last write response of
+  // each job waits until a chosen cycle. Two rounds poll LEVELS on odd and even cycles after it to
+  // find when the completion shows. The completions then pile up to 7 without pops, and each later
+  // round pops the head one cycle before the completion shows, so that the pop and the post share
+  // their edge. LEVELS must keep its completion count, and one more pop walks it down by one.
+  task automatic run_pop_post_sweep();
+    logic [31:0] levels;
+    logic [31:0] entry;
+    longint unsigned release_cycle;
+    longint unsigned visible = 0;
+    int jobs = scoreboard.jobs.size();
+    int next_push = 0;
+    int level_before;
+    int rounds = 0;
+    int pop_rounds = 0;
+    int pop_levels = 0;
+    bit late;
+
+    if (jobs < 2 + 5 + 7)
+      tb_fail("pop_post_sweep: the case needs 14 jobs, two to find the timing, five to fill and seven pops");
+    foreach (scoreboard.jobs[i])
+      if (scoreboard.jobs[i].status != STATUS_DONE)
+        tb_fail("pop_post_sweep: every job must be expected to complete with status 0");
+    accepted = 0;
+    popped = 0;
+    pushing_done = 0;
+    era_started = 1;
+    u_memory.final_hold = 1;
+
+    pusher_state = "pushing the first nine jobs";
+    while (next_push < jobs && next_push < QUEUE_DEPTH + 1) push_expect(scoreboard.jobs[next_push++]);
+
+    while (u_memory.final_responses < jobs) begin
+      pusher_state = $sformatf("round %0d", rounds);
+      wait (u_memory.final_waiting);
+      u_apb.read(REG_LEVELS, levels);
+      level_before = int'(levels[11:8]);
+      release_cycle = tb_cycle + 6;
+      u_memory.final_release = release_cycle;
+
+      if (rounds < 2 || level_before < QUEUE_DEPTH - 1 && pop_rounds == 0 || level_before == 0) begin
+        // Poll from the release, on odd cycles in the first round and even ones after
+        wait_for_setup(release_cycle + 1 + longint'(rounds % 2), late);
+        forever begin
+          u_apb.read(REG_LEVELS, levels);
+          if (int'(levels[11:8]) == level_before + 1) break;
+          if (u_apb.setup_cycle > release_cycle + 200)
+            tb_fail("pop_post_sweep: no completion within 200 cycles of the last write response");
+        end
+        if (rounds < 2 && (visible == 0 || u_apb.setup_cycle - release_cycle < visible))
+          visible = u_apb.setup_cycle - release_cycle;
+        tb_info($sformatf("pop_post_sweep: completion shows in LEVELS %0d cycles after the release",
+                          u_apb.setup_cycle - release_cycle));
+      end else begin
+        wait_for_setup(release_cycle + visible - 1, late);
+        if (late) tb_fail("pop_post_sweep: the pop could not be placed in time");
+        u_apb.pop_completion(entry);
+        if (u_apb.setup_cycle != release_cycle + visible - 1)
+          tb_fail($sformatf("pop_post_sweep: pop set up in cycle %0d, planned %0d",
+                            u_apb.setup_cycle, release_cycle + visible - 1));
+        void'(scoreboard.completion(entry, tb_cycle));
+        popped++;
+        u_apb.read_expect(REG_LEVELS, 32'(level_before) << 8, $sformatf(
+                          "LEVELS after a pop on the edge of a completion, with %0d queued before",
+                          level_before), 32'h0000_0F00);
+        pop_rounds++;
+        pop_levels |= 1 << level_before;
+
+        // One more pop walks the count down for the next round
+        u_apb.pop_completion(entry);
+        void'(scoreboard.completion(entry, tb_cycle));
+        popped++;
+      end
+      rounds++;
+      if (next_push < jobs) push_expect(scoreboard.jobs[next_push++]);
+    end
+    u_memory.final_hold = 0;
+    pusher_state = "done";
+    pushing_done = 1;
+
+    // The rest in order
+    while (popped < accepted) begin
+      u_apb.read(REG_LEVELS, levels);
+      repeat (levels[11:8]) begin
+        u_apb.pop_completion(entry);
+        void'(scoreboard.completion(entry, tb_cycle));
+        popped++;
+      end
+      repeat (16) @(posedge clk);
+    end
+    tb_info($sformatf("pop_post_sweep: %0d pops placed on a post (queued counts %b), %0d met one",
+                      pop_rounds, 8'(pop_levels), pop_post_collisions));
+    if (pop_levels != 8'hFE)
+      tb_fail($sformatf("pop_post_sweep: pops met posts with %b queued, expected every count from 1 to 7",
+                        8'(pop_levels)));
+    if (pop_post_collisions != pop_rounds)
+      tb_fail($sformatf("pop_post_sweep: %0d of %0d pops met a completion on their edge",
+                        pop_post_collisions, pop_rounds));
   endtask
 
   // irq rises counted for the W1C run
@@ -922,6 +1188,8 @@ module tb_top;
 
     if (config_h.irq_sweep) run_irq_sweep();
     else if (config_h.push_at_start) run_push_at_start();
+    else if (config_h.push_at_start_room) run_push_at_start_room();
+    else if (config_h.pop_post_sweep) run_pop_post_sweep();
     else run_era(0);
     if (config_h.reset_enable) begin
       wait (reset_done);
@@ -930,6 +1198,7 @@ module tb_top;
     end
 
     final_check();
+    u_memory.final_check();
     if ((config_h.werr_after_rerr || config_h.rerr_after_werr) &&
         !(u_memory.rerr_given && u_memory.werr_given))
       tb_fail($sformatf(
