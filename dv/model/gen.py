@@ -402,10 +402,29 @@ def build(case, out):
     for job in jobs:
         if job["status"] != "refused" and job["out_base"] + 8 * job["points"] > ADDRESS_LIMIT:
             raise CaseError(f"job {job['index']}: records run past the 40-bit address space")
+    check_output_overlap(jobs)
 
     check_expectations(case, jobs, pairs)
     write_outputs(out, memory, jobs, tb, errors)
     return jobs, pairs
+
+
+def check_output_overlap(jobs):
+    """Records written over a frame line would change what a later job reads, and the model
+    would not know."""
+    running = [job for job in jobs if job["status"] != "refused"]
+    for writer in running:
+        start, end = writer["out_base"], writer["out_base"] + 8 * writer["points"]
+        for reader in running:
+            for base in (reader["ref_base"], reader["search_base"]):
+                pitch, size = reader["pitch"], 2 * reader["samples"]
+                first = max(0, (start - base - size) // pitch)
+                last = min(reader["lines"] - 1, (end - base) // pitch)
+                for line in range(first, last + 1):
+                    line_start = base + line * pitch
+                    if line_start < end and line_start + size > start:
+                        raise CaseError(f"job {writer['index']} writes its records over line "
+                                        f"{line} of a frame of job {reader['index']}")
 
 
 def listed(value):
