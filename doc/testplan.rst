@@ -14,7 +14,9 @@ A case is described by a JSON file in ``dv/tests/cases``. The model turns it int
 ``jobs.txt``, ``expected.txt`` and ``tb.cfg``, and the testbench (top module ``tb_top``) reads them
 from the folder given by ``+dir=``. It writes ``actual.txt`` and ``figures.txt`` into the same
 folder, prints ``PASS <case>`` and stops with ``$fatal`` at the first mismatch. The message names
-the job, the record index, the address, the expected value and the value seen.
+the job, the record index, the address, the expected value and the value seen. The generator
+refuses a case in which a job's records would overwrite a frame line that any job reads, because
+the model works from the frames as generated.
 
 .. list-table:: Testbench parts
    :header-rows: 1
@@ -59,7 +61,8 @@ Memory and scoreboard
 The memory holds 128-bit words in an associative array. Read beats of the two IDs interleave beat
 by beat when both have data, unless ``interleave`` is 0, and data stays in order within an ID.
 Each channel holds VALID or READY low on a random ``stall_percent`` share of cycles. Write data
-is accepted before its address and paired in order.
+is accepted before its address and paired in order. An error response is SLVERR unless the case
+gives EXOKAY or DECERR, and it falls on one beat, or on that beat and every later beat of its burst.
 
 Each read or write burst is given to the oldest queued or running job whose frame (by ID) or
 output range contains its address. A job stops taking read bursts of a stream once it has read the
@@ -69,8 +72,9 @@ checks the following:
 
 * every read burst starts on a 256-byte offset of a line inside the frame and has the expected
   length, and every beat of every line of both frames is read exactly once;
+* each stream's bursts come in line order, and those of one line in address order;
 * every write burst covers one 256-byte block of the output with the expected beat count, and
-  each block is issued once;
+  each block is issued once and in raster order;
 * every record of a job with status 0 is written exactly once with the model's value, nothing is
   written outside the output ranges, and an odd record count leaves only the upper half of the
   last beat unwritten (the check script also compares each record that an aborted or abandoned
@@ -128,8 +132,9 @@ figure rather than an event, the check script's figure stands in for the cover p
      - ``c_reads_eight``, ``c_read_interleave``
    * - Addresses
      - Frames and records across 4 GB boundaries, a 1 GB pitch, records just below the top of
-       the 40-bit space, frames above 4 GB
-     - ``frames_high_address``, ``jobs_back_to_back``
+       the 40-bit space, frames above 4 GB, the largest pitch (0xFFFF_FF00) on 72 lines, a frame
+       that ends exactly at the top of the 40-bit space, records across 2^39
+     - ``frames_high_address``, ``jobs_back_to_back``, ``frames_top_address``
      - ``c_read_crosses_4g``, ``c_write_crosses_4g``
    * - Stalls on every channel
      - Same checks under random stalls, latencies of 1 to 200 cycles and in-order read data
@@ -140,9 +145,17 @@ figure rather than an event, the check script's figure stands in for the cover p
      - Reset values, field widths, byte strobes, unmapped and read-only addresses after every
        reset. With ``irq_sweep`` also every unmapped word address, read-only registers while they
        hold state, a read of ``PUSH``, pushes with any strobes and the staging registers kept after
-       each push.
+       each push. Bits 30:10 of every ``COMPLETION`` entry read as zero.
      - every case, ``irq_causes``
      - ``c_unmapped_access``, ``c_push_strobe_zero``
+   * - Registers during a job
+     - With ``staging_sweep``, every byte strobe pattern on every read-write register while one
+       job runs and eight wait, every unmapped address read, and every read-only and unmapped
+       address written, ``COMPLETION`` included, with ``LEVELS`` unchanged. The queued jobs keep
+       the parameters they were pushed with, and a refused push then stages other parameters in
+       every field.
+     - ``queue_full_restage``
+     - ``c_push_to_full_queue``
    * - Parameter limits
      - Each limit of the push rules at its value (accepted) and one step past it (refused): base
        and pitch bits 0 and 7, pitch of 2S and 2S - 256, L of 1, 192, 193, S of 16, 2,048, 15, 24
@@ -154,15 +167,22 @@ figure rather than an event, the check script's figure stands in for the cover p
        the start cycle of the head job refused
      - ``queue_full``, ``queue_push_at_start``
      - ``c_push_to_full_queue``, ``c_push_refused_at_start``
+   * - Push in the start cycle with room
+     - With ``push_at_start_room`` the push is accepted, ``LEVELS`` keeps its job count and the
+       pushed job, with other parameters, runs last and bit-exact
+     - ``queue_push_at_start_room``
+     - ``c_push_accepted_at_start``
    * - Completion queue full
      - With ``pop_at_end`` the collector waits for eight completions, then checks ``LEVELS``,
        ``STATUS.busy`` low and no AXI address for 2,000 cycles before popping
      - ``queue_completion_full``
      - ``c_start_blocked_by_completions``
    * - Completion posted during a pop
-     - With ``pop_spam`` the pop of the empty queue returns zero and the entry is popped next
-     - ``queue_pop_collision``
-     - ``c_completion_post_on_empty_pop``
+     - With ``pop_spam`` the pop of the empty queue returns zero and the entry is popped next.
+       With ``pop_post_sweep`` a pop on the edge of a post, with 7 down to 1 entries queued,
+       returns the old head and ``LEVELS`` keeps its completion count.
+     - ``queue_pop_collision``, ``queue_pop_post_edge``
+     - ``c_completion_post_on_empty_pop``, ``c_completion_post_on_pop``
    * - Jobs back to back
      - Four jobs of different sizes queued at once, frames above 4 GB
      - ``jobs_back_to_back``
@@ -175,6 +195,30 @@ figure rather than an event, the check script's figure stands in for the cover p
      - ``c_read_error``, ``c_read_error_ref``, ``c_read_error_search``, ``c_write_error``,
        ``c_errors_same_cycle``, ``c_read_error_aw_stalled``, ``c_write_error_last_block``,
        ``c_write_error_after_read_error``, ``c_read_error_after_write_error``
+   * - Error response codes
+     - EXOKAY and DECERR on a read beat and on a write response abort the job as SLVERR does,
+       with the same checks. ``axi_bid`` carries random values, which the block ignores.
+     - ``err_resp_codes``
+     - ``c_read_error_exokay``, ``c_read_error_decerr``, ``c_write_error_exokay``,
+       ``c_write_error_decerr``
+   * - Aborts late, on whole bursts and against waiting addresses
+     - An error on the last read beat of a job, errors on every beat from one to the end of its
+       burst on both streams, a read error while ``axi_arready`` holds an address and a write
+       error while ``axi_awready`` holds one. The held addresses complete, and the next job has
+       another frame size and runs bit-exact.
+     - ``err_abort_moments``
+     - ``c_read_errors_in_burst``, ``c_read_error_ar_stalled``, ``c_write_error_aw_stalled``
+   * - Read order between IDs
+     - Reference reads answered after 400 cycles and search reads after 2, so search bursts
+       overtake older reference bursts. The memory fails the run when no burst overtook one.
+     - ``reads_reordered_ids``
+     - The memory's count of overtaking bursts
+   * - Long stalls
+     - Each channel held for 300 cycles every 2,500 cycles against a waiting address, inside a
+       read or write burst, or against a due response. The memory fails the run when a channel's
+       stall never met a pending transfer.
+     - ``stalls_long``
+     - The memory's count of held cycles per channel
    * - ``STATUS`` and ``RECORDS``
      - Active tag, aborting only for jobs expected to fail, ``RECORDS`` of the last job while
        idle, and of a running job never above the records answered OKAY so far. With
@@ -191,9 +235,10 @@ figure rather than an event, the check script's figure stands in for the cover p
    * - Reset
      - ``rst_n`` low for 5 cycles (``reset_cycles``, one cycle in ``reset_one_cycle``), then an ID
        read starting in the first cycle must complete in its third access cycle. Jobs before the
-       reset get no completion.
+       reset get no completion. With ``reset_write_first`` that first access is a write to
+       ``TAG``, which must complete in its third access cycle and take effect.
      - ``reset_mid_traffic``, ``cov_reset_reads``, ``reset_mid_write``, ``reset_mid_abort``,
-       ``reset_one_cycle``, every case at power-on
+       ``reset_one_cycle``, every case at power-on, ``queue_full_restage`` (write)
      - ``c_reset_mid_job``, ``c_reset_with_reads``, ``c_reset_with_writes``,
        ``c_reset_while_aborting``, ``c_access_in_reset_release``
    * - Random start state
@@ -224,8 +269,8 @@ Every collision that the specification lists has its own case:
      - Cases
      - Cover point
    * - Push and job start
-     - ``queue_push_at_start``
-     - ``c_push_refused_at_start``
+     - ``queue_push_at_start`` (full queue), ``queue_push_at_start_room``
+     - ``c_push_refused_at_start``, ``c_push_accepted_at_start``
    * - Push to a full queue
      - ``queue_full``
      - ``c_push_to_full_queue``
@@ -233,8 +278,8 @@ Every collision that the specification lists has its own case:
      - every case
      - ``c_completion_empty``
    * - Completion posted and ``COMPLETION`` read
-     - ``queue_pop_collision``, with the queue empty only
-     - ``c_completion_post_on_empty_pop``
+     - ``queue_pop_collision`` (empty queue), ``queue_pop_post_edge`` (entries queued)
+     - ``c_completion_post_on_empty_pop``, ``c_completion_post_on_pop``
    * - W1C of a sticky bit and a new event of that bit
      - ``irq_w1c_collision``, for ``job_aborted`` (a refusal cannot meet a clear, because both
        need the APB port)
@@ -393,6 +438,19 @@ A missed point fails the target.
    * - ``c_write_error_after_read_error``, ``c_read_error_after_write_error``
      - A write error in a later cycle than a read error of the same job, and the reverse
      - ``err_read_then_write``, ``err_write_then_read``
+   * - ``c_read_error_exokay``, ``c_read_error_decerr``
+     - Read beat answered EXOKAY, and DECERR
+     - ``err_resp_codes``, ``err_abort_moments`` (DECERR)
+   * - ``c_write_error_exokay``, ``c_write_error_decerr``
+     - Write response EXOKAY, and DECERR
+     - ``err_resp_codes``
+   * - ``c_read_errors_in_burst``
+     - A read error after an earlier error beat of the same burst
+     - ``err_abort_moments``
+   * - ``c_read_error_ar_stalled``, ``c_write_error_aw_stalled``
+     - Read error while a read address waits for ``axi_arready``, and write error while a write
+       address waits for ``axi_awready``
+     - ``err_abort_moments``
    * - ``c_push_refused``, ``c_push_to_full_queue``
      - Refused push, and a push while the job queue holds 8 jobs
      - ``queue_refused_params``, ``queue_full``
@@ -414,6 +472,12 @@ A missed point fails the target.
    * - ``c_completion_post_on_empty_pop``
      - Completion posted in the setup cycle of a pop of the empty queue
      - ``queue_pop_collision``
+   * - ``c_completion_post_on_pop``
+     - Completion posted in the setup cycle of a pop with entries queued
+     - ``queue_pop_post_edge``
+   * - ``c_push_accepted_at_start``
+     - Push set up in the cycle of ``csr_unit_start`` with room in the queue, and accepted
+     - ``queue_push_at_start_room``
    * - ``c_unmapped_access``
      - Access to an unmapped address
      - every case
@@ -559,6 +623,50 @@ collector.
        from two cycles after it.
    * - ``werr_after_rerr``, ``rerr_after_werr``
      - Second error of the other kind after the case's read or write error, see above
+   * - ``staging_sweep``
+     - Before the first push that the case expects refused, write every byte strobe pattern to
+       every read-write register and read it back, read every unmapped address, and write every
+       read-only and unmapped address. The case runs one long job with eight queued behind it at
+       that point.
+   * - ``reset_write_first``
+     - The first access after every reset is a write to ``TAG`` in place of the ID read, read back
+       before the register checks
+   * - ``push_at_start_room``
+     - Run eight jobs into the completion queue, queue one to seven more, pop one completion and
+       push the last job at once. The push falls in the head job's start cycle and must be
+       accepted.
+   * - ``pop_post_sweep``
+     - Push the jobs from the run itself and hold the last write response of each job until a
+       chosen cycle. Two rounds poll ``LEVELS`` on odd and even cycles to find when the completion
+       shows, five more let the completions pile up to seven, and each later round pops one cycle
+       before the completion shows, so that the pop meets the post, then pops once more. The run
+       fails unless such pops met posts with every count from 7 down to 1 queued. The case lists
+       14 jobs.
+
+The memory takes these keys as well. An error line of the case file gives ``rerr_addr`` or
+``werr_addr``, and the response and rest keys that follow apply to the error above them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Effect
+   * - ``rerr_resp``, ``werr_resp``
+     - Response code of the error, 1 (EXOKAY), 2 (SLVERR, the default) or 3 (DECERR)
+   * - ``rerr_rest``
+     - Every later beat of the burst also carries the error
+   * - ``bid_random``
+     - ``axi_bid`` takes a random value on every response
+   * - ``ref_read_latency``, ``search_read_latency``
+     - Read latency of ID 0 or ID 1 in place of ``read_latency``
+   * - ``long_stall_cycles``, ``long_stall_period``, ``long_stall_channels``
+     - Length and period of the long stalls, and the channels that take them (bits 0 to 4 for
+       AR, R, AW, W and B)
+   * - ``arready_low_at_rerr``, ``awready_low_at_werr``
+     - ``axi_arready`` held low from 16 cycles before the first listed read error is due, and that
+       error beat held back until a read address waits, or ``axi_awready`` held low while the
+       first write error is due and that response held back until a write address waits, each
+       for at most 8,000 cycles
 
 Without ``timeout_cycles`` the watchdog allows
 200,000 cycles plus 50,000 per job and 800 per record. A run also fails when a job makes no AXI
