@@ -131,7 +131,9 @@ help:
 	@echo "          the full-size throughput and beamformer cases in Verilator only"
 	@echo "elab      synthesis lint: latches, loops, undriven and multiply driven nets"
 	@echo "synth     full-size synthesis at the ASAP7 slow corner with the RAM macros"
-	@echo "formal    every formal/*/*.sby"
+	@echo "formal    every formal/*/*.sby, each task as a job of its own"
+	@echo "          (one proof: build/formal/<folder>/<name>.result, one task of it:"
+	@echo "          build/formal/<folder>/<name>/<task>.result)"
 	@echo "coverage  line and branch coverage of both blocks' tests in Verilator, and cover points"
 	@echo "mutants   mutant runs of the units in UNITS=\"...\""
 	@echo "bf-synth  full-size synthesis of the beamformer at the ASAP7 slow corner, the lane first"
@@ -303,18 +305,29 @@ coverage: $(COVERAGE_RESULTS)
 
 # Formal
 
-# The longest proofs start first (wdma took 17 CPU minutes, peak and rdma over 11 each, band over 6)
-FORMAL_FIRST := formal/wdma/wdma.sby formal/rdma/rdma.sby formal/peak/peak.sby formal/band/band.sby
-FORMAL_JOBS := $(foreach f,$(FORMAL_FIRST),$(wildcard $(f))) \
-  $(filter-out $(FORMAL_FIRST),$(wildcard formal/*/*.sby))
-FORMAL_RESULTS := $(patsubst formal/%.sby,$(BUILD)/formal/%.result,$(FORMAL_JOBS))
+# Every task of a .sby file is a make job of its own, so a proof's tasks run side by side under
+# make's job server and each task's time limit counts from its own start. sby alone starts every
+# task of a file at once and counts all their limits from then, also while a task waits for a slot.
+FORMAL_SBY := $(wildcard formal/*/*.sby)
+FORMAL_PROOFS := $(patsubst formal/%.sby,%,$(FORMAL_SBY))
+FORMAL_TASKS := $(shell awk -f scripts/formal_tasks.awk $(FORMAL_SBY))
+$(foreach p,$(filter !%,$(FORMAL_TASKS)),$(error formal/$(p:!%=%).sby names no tasks))
+FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(BUILD)/formal/%.result)
+FORMAL_TASK_RESULTS := $(FORMAL_TASKS:%=$(BUILD)/formal/%.result)
+formal_task_results = $(patsubst %,$(BUILD)/formal/%.result,$(filter $(1)/%,$(FORMAL_TASKS)))
+formal_task_sby = formal/$(patsubst %/,%,$(dir $(1))).sby
+
+# The longest tasks start first, by their CPU time alone
+FORMAL_FIRST := peak/peak/reduced wdma/wdma/take bf_walk/bf_walk/walk wdma/wdma/blocks rdma/rdma/lines \
+  rdma/rdma/cover
+FORMAL_FIRST_RESULTS := $(patsubst %,$(BUILD)/formal/%.result,$(filter $(FORMAL_TASKS),$(FORMAL_FIRST)))
 
 # A proof that fails and is listed in the known issues as formal/<folder>/<name> is reported with
 # its reason and does not fail the target.
-formal: $(FORMAL_RESULTS)
-	@if [ -z "$^" ]; then echo "formal: no proof found"; exit 1; fi; \
+formal: $(FORMAL_FIRST_RESULTS) $(FORMAL_RESULTS)
+	@if [ -z "$(FORMAL_RESULTS)" ]; then echo "formal: no proof found"; exit 1; fi; \
 	passed=0; failed=0; known=0; \
-	for r in $^; do \
+	for r in $(FORMAL_RESULTS); do \
 	  id=formal/$${r#$(BUILD)/formal/}; id=$${id%.result}; \
 	  reason=$$(awk -v id=$$id '$$1 == id { $$1 = ""; print substr($$0, 2) }' $(KNOWN_ISSUES)); \
 	  if [ "$$(cat $$r)" = PASS ]; then passed=$$((passed + 1)); \
@@ -324,19 +337,33 @@ formal: $(FORMAL_RESULTS)
 	[ $$known -eq 0 ] || echo "known issues: $$known proofs failed as listed in $(KNOWN_ISSUES)"; \
 	echo "formal: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
-# A .sby file names its sources relative to its own folder. An undecided, timed-out or failed task
-# gives a nonzero exit, and each counts as a failure. Every task has a time limit of its own in its
-# .sby file, and FORMAL_TIMEOUT stops a whole proof that runs past it, which also fails.
-FORMAL_TIMEOUT ?= 3600
+# A proof passes when every one of its tasks passed, and its log lists each task's result and log.
+$(FORMAL_RESULTS): $(BUILD)/formal/%.result: $$(call formal_task_results,$$*)
+	@status=PASS; : > $(basename $@).log; \
+	for r in $^; do \
+	  echo "$$(cat $$r) $${r%.result}.log" >> $(basename $@).log; \
+	  [ "$$(cat $$r)" = PASS ] || status=FAIL; \
+	done; \
+	echo $$status > $@
 
-$(BUILD)/formal/%.result: formal/%.sby $(RTL_DEPS) $(wildcard formal/*/*)
+# A .sby file names its sources relative to its own folder. An undecided, timed-out or failed task
+# gives a nonzero exit, and each counts as a failure. Every task has a time limit in its .sby file,
+# at least three times its CPU time alone and at least five minutes, because a prove task's base
+# case and induction may run one after the other on a two-core machine. FORMAL_TIMEOUT stops a
+# task that runs past its limit, which also fails. Each task's wall and CPU time are printed.
+FORMAL_TIMEOUT ?= 1800
+
+$(FORMAL_TASK_RESULTS): $(BUILD)/formal/%.result: $$(call formal_task_sby,$$*) $(RTL_DEPS) \
+  $(wildcard formal/*/*)
 	@mkdir -p $(@D)
-	@start=$$(date +%s); \
-	if (cd $(<D) && timeout --kill-after=30 $(FORMAL_TIMEOUT) sby -f --prefix $(abspath $(basename $@)) $(<F)) \
+	@start=$$(date +%s); rm -f $(basename $@).cpu; \
+	if (cd $(<D) && timeout --kill-after=30 $(FORMAL_TIMEOUT) /usr/bin/time -f '%U %S' \
+	  -o $(abspath $(basename $@)).cpu sby -f -d $(abspath $(basename $@)) $(<F) $(notdir $*)) \
 	  > $(basename $@).log 2>&1; \
 	then echo PASS > $@; \
 	else code=$$?; echo FAIL > $@; [ $$code -ne 124 ] || echo "formal/$*: stopped after $(FORMAL_TIMEOUT) s"; fi; \
-	echo "$$(cat $@) formal/$* ($$(( $$(date +%s) - start )) s)"
+	cpu=$$(awk 'NF == 2 { printf "%.0f", $$1 + $$2 }' $(basename $@).cpu 2>/dev/null || true); \
+	echo "$$(cat $@) formal/$* ($$(( $$(date +%s) - start )) s, $${cpu:-?} s CPU)"
 
 # Synthesis
 
