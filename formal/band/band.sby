@@ -5,6 +5,7 @@ progress
 reach
 
 [options]
+vcd_sim on
 prove: mode prove
 prove: depth 12
 cover: mode cover

@@ -11,6 +11,7 @@ range
 range_frame
 
 [options]
+vcd_sim on
 queues: mode prove
 queues: depth 4
 range: mode bmc

@@ -7,6 +7,7 @@ prove
 refill
 
 [options]
+vcd_sim on
 # The refill cover takes about 90 s of one core. A task still running after 300 s is stopped and
 # counts as failed.
 timeout 300

@@ -5,6 +5,7 @@
 prove
 
 [options]
+vcd_sim on
 prove: mode prove
 prove: depth 14
 timeout 600

@@ -7,6 +7,7 @@ prove
 abort
 
 [options]
+vcd_sim on
 prove: mode prove
 prove: depth 4
 abort: mode prove

@@ -6,6 +6,7 @@
 prove
 
 [options]
+vcd_sim on
 prove: mode prove
 prove: depth 22
 timeout 600

@@ -7,6 +7,7 @@
 prove
 
 [options]
+vcd_sim on
 prove: mode prove
 prove: depth 6
 timeout 600

@@ -5,6 +5,7 @@
 walk
 
 [options]
+vcd_sim on
 mode prove
 depth 1
 timeout 1200

@@ -8,6 +8,7 @@ prove
 reach
 
 [options]
+vcd_sim on
 prove: mode bmc
 prove: depth 1
 reach: mode cover

@@ -17,6 +17,7 @@ order
 order_abort
 
 [options]
+vcd_sim on
 group: mode bmc
 group: depth 54
 group_abort: mode bmc

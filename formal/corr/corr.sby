@@ -18,6 +18,7 @@ reach
 pipeline_reach
 
 [options]
+vcd_sim on
 routing: mode prove
 accumulation: mode prove
 accumulation: depth 32

@@ -5,6 +5,7 @@ prove
 cover
 
 [options]
+vcd_sim on
 prove: mode prove
 cover: mode cover
 cover: depth 40

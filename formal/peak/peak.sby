@@ -6,6 +6,7 @@
 reduced
 
 [options]
+vcd_sim on
 reduced: mode prove
 timeout 2100
 

@@ -6,6 +6,7 @@ lines
 cover
 
 [options]
+vcd_sim on
 prove: mode prove
 prove: depth 4
 abort: mode prove

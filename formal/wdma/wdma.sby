@@ -11,6 +11,7 @@ cover
 cover_jobs
 
 [options]
+vcd_sim on
 prove: mode prove
 prove: depth 4
 abort: mode prove
