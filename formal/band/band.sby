@@ -17,10 +17,11 @@ reach: depth 70
 timeout 1200
 
 [engines]
+# The covers run on btormc, which reaches them in about a third of the time yices takes
 prove: smtbmc yices
-cover: smtbmc yices
+cover: btor btormc
 progress: smtbmc yices
-reach: smtbmc yices
+reach: btor btormc
 
 [script]
 prove: read_slang -G PROGRESS=0 pst_pkg.sv pst_ram_sp.sv pst_band_window.sv pst_band_dispatch.sv pst_band_load.sv pst_band.sv formal_band.sv --top formal_band
