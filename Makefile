@@ -347,10 +347,11 @@ $(FORMAL_RESULTS): $(BUILD)/formal/%.result: $$(call formal_task_results,$$*)
 	echo $$status > $@
 
 # A .sby file names its sources relative to its own folder. An undecided, timed-out or failed task
-# gives a nonzero exit, and each counts as a failure. Every task has a time limit in its .sby file,
-# at least three times its CPU time alone and at least five minutes, because a prove task's base
-# case and induction may run one after the other on a two-core machine. FORMAL_TIMEOUT stops a
-# task that runs past its limit, which also fails. Each task's wall and CPU time are printed.
+# gives a nonzero exit, and each counts as a failure. Every task has a time limit in its .sby file
+# of at least five times its CPU time alone and at least five minutes. On a two-core machine a task
+# gets about one core, and a prove task's base case and induction may run one after the other.
+# FORMAL_TIMEOUT stops a task that runs past its limit, which also fails. Each task's wall and CPU
+# time are printed.
 FORMAL_TIMEOUT ?= 1800
 
 $(FORMAL_TASK_RESULTS): $(BUILD)/formal/%.result: $$(call formal_task_sby,$$*) $(RTL_DEPS) \

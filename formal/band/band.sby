@@ -14,7 +14,7 @@ progress: mode prove
 progress: depth 12
 reach: mode cover
 reach: depth 70
-timeout 1200
+timeout 600
 
 [engines]
 # The covers run on btormc, which reaches them in about a third of the time yices takes

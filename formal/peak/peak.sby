@@ -8,7 +8,7 @@ reduced
 [options]
 vcd_sim on
 reduced: mode prove
-timeout 2100
+timeout 1500
 
 [engines]
 reduced: abc pdr

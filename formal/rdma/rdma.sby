@@ -16,7 +16,7 @@ lines: depth 4
 # The last cover needs 30 cycles
 cover: mode cover
 cover: depth 32
-timeout 2100
+timeout 900
 
 [engines]
 smtbmc bitwuzla

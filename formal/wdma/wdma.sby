@@ -33,7 +33,8 @@ cover: mode cover
 cover: depth 50
 cover_jobs: mode cover
 cover_jobs: depth 30
-timeout 3300
+timeout 900
+take: timeout 1200
 
 [engines]
 smtbmc bitwuzla
