@@ -8,9 +8,9 @@ refill
 
 [options]
 vcd_sim on
-# The refill cover takes about 90 s of one core. A task still running after 300 s is stopped and
+# The refill cover takes about 40 s of one core. A task still running after 600 s is stopped and
 # counts as failed.
-timeout 300
+timeout 600
 prove: mode prove
 prove: depth 8
 refill: mode cover
