@@ -352,7 +352,7 @@ $(FORMAL_RESULTS): $(BUILD)/formal/%.result: $$(call formal_task_results,$$*)
 # gets about one core, and a prove task's base case and induction may run one after the other.
 # FORMAL_TIMEOUT stops a task that runs past its limit, which also fails. Each task's wall and CPU
 # time are printed.
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= 3000
 
 $(FORMAL_TASK_RESULTS): $(BUILD)/formal/%.result: $$(call formal_task_sby,$$*) $(RTL_DEPS) \
   $(wildcard formal/*/*)

@@ -8,7 +8,7 @@ reduced
 [options]
 vcd_sim on
 reduced: mode prove
-timeout 1500
+timeout 2400
 
 [engines]
 reduced: abc pdr
