@@ -74,8 +74,8 @@ lines and of branches, every cover point that a test plan lists must be in its t
 exclusion in `dv/coverage_waivers.txt` gives its reason. The beamformer is measured on its
 16-element build, so a line that only the full size reaches would be excluded with that reason. On
 this RTL none is needed. The mutant runs take only reduced cases, never a full-size one, and each
-row runs its tests in the table's order until one kills it. Every proof has a time limit, and a
-proof that is stopped by it fails.
+row runs its tests in the table's order until one kills it. Every task of a proof runs as a make
+job of its own with its own time limit, and a task that is stopped by it fails its proof.
 
 A mutant row names its file, line and the exact text of that line, and a row whose line no longer
 holds its text stops the run with its id. After an RTL change moves lines, the table is brought up
@@ -98,7 +98,7 @@ whose load stood between 5 and 20, so they are upper bounds.
 | Beamformer model, 16 elements, with coverage | 252 s (plain: 214 s) | `make test` |
 | One reduced beamformer case in Verilator with coverage, and plain | 1.9 and 1.2 s (`small_one_angle`) | `make test` |
 | Beamformer mutant table, 30 rows, the simulator | 622 s (each row running all its tests: 1,260 s) | `make bf-mutants` |
-| Longest proofs, one core each: tracker write manager, read manager, peak and band | 1,035, 687, 679 and 385 s | `make formal` |
+| Proofs, one job per task, at a load near 30: tracker write manager, read manager, peak, band and beamformer walk, and every proof together | 470, 170, 448, 109 and 179 s, 1,828 s in all (the read manager's cover 61 s, which took 268 s before its trace was simulated from the witness) | `make formal` |
 | Lint, every build, of which the 128-element beamformer in Verilator | 227 s, 148 s | `make lint` |
 
 `make synth` (full-size synthesis and timing) and `make pnr` (layout, equivalence and gate-level
