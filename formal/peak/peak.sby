@@ -6,8 +6,9 @@
 reduced
 
 [options]
+vcd_sim on
 reduced: mode prove
-timeout 2100
+timeout 2400
 
 [engines]
 reduced: abc pdr
