@@ -697,7 +697,8 @@ transfer takes place in a cycle where both are high. Signals are named source_de
      - One-cycle pulse when every word of the oldest load has been written to the channel buffer
    * - ``rdma_seq_error``
      - rdma, seq
-     - One-cycle pulse at the first read error of a job
+     - One-cycle pulse at the first read error of a job, in the cycle after the handshake of the
+       beat that carries it
    * - ``rdma_seq_idle``
      - rdma, seq
      - No load in progress or queued and no burst outstanding
@@ -773,9 +774,10 @@ transfer takes place in a cycle where both are high. Signals are named source_de
        credits and spends one on each group of the last angle.
    * - ``wdma_seq_error``, ``wdma_seq_idle``
      - wdma, seq
-     - First write error of a job, and nothing buffered, issued or outstanding. The idle rises in
-       the cycle after the handshake of the last write response, and the sequencer takes that cycle
-       as the end of the job.
+     - One-cycle pulse at the first write error of a job, in the cycle after the handshake of its
+       response, and nothing buffered, issued or outstanding. The idle rises in the cycle after
+       the handshake of the last write response, and the sequencer takes that cycle as the end of
+       the job.
    * - ``sum_seq_idle``
      - sum, seq
      - No depth in flight in the lanes or the sum unit

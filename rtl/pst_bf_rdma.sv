@@ -92,6 +92,7 @@ module pst_bf_rdma #(
 
   // Abort and error
   logic                              job_clear;
+  logic                              error_handshake;
   logic                              error_now;
   logic                              stop_now;
   logic                              error_pulse;
@@ -226,16 +227,18 @@ module pst_bf_rdma #(
 
   // Abort and error
   assign job_clear = csr_unit_start;
+  assign error_handshake = axi_rvalid && rready_q && (axi_rresp != RESP_OKAY);
   assign error_now = r_valid_s1 && (r_resp_s1 != RESP_OKAY);
 
   pst_bf_stop u_stop (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .job_clear  (job_clear),
-      .error_now  (error_now),
-      .abort_now  (seq_unit_abort),
-      .stop_now   (stop_now),
-      .error_pulse(error_pulse)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job_clear      (job_clear),
+      .error_handshake(error_handshake),
+      .error_now      (error_now),
+      .abort_now      (seq_unit_abort),
+      .stop_now       (stop_now),
+      .error_pulse    (error_pulse)
   );
 
   // Load intake

@@ -1,12 +1,15 @@
 // Stop flag and first-error pulse of a beamformer AXI manager
 //
-// The unit stops in the cycle of its own error or of the sequencer's abort and stays stopped until
-// the next job starts. The first error of a job raises the error pulse one cycle later. An error
-// seen in the cycle of a job start belongs to the old job, so it raises no pulse.
+// The unit stops in the cycle of its registered error response or of the sequencer's abort and
+// stays stopped until the next job starts. The first error of a job raises the error pulse in the
+// cycle after the response's handshake, the same edge that registers an abort written in the
+// handshake cycle, so the sequencer sees the two together. An error seen in the cycle of a job
+// start belongs to the old job, so it raises no pulse.
 module pst_bf_stop (
     input  logic clk,
     input  logic rst_n,
     input  logic job_clear,
+    input  logic error_handshake,
     input  logic error_now,
     input  logic abort_now,
     output logic stop_now,
@@ -32,10 +35,10 @@ module pst_bf_stop (
       end
       if (job_clear) begin
         error_seen_q <= 1'b0;
-      end else if (error_now) begin
+      end else if (error_handshake) begin
         error_seen_q <= 1'b1;
       end
-      error_pulse_q <= error_now && !error_seen_q && !job_clear;
+      error_pulse_q <= error_handshake && !error_seen_q && !job_clear;
     end
   end
 

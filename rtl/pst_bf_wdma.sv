@@ -102,6 +102,7 @@ module pst_bf_wdma #(
 
   // Abort and error
   logic                               job_clear;
+  logic                               error_handshake;
   logic                               error_now;
   logic                               stop_now;
   logic                               error_pulse;
@@ -228,16 +229,18 @@ module pst_bf_wdma #(
 
   // Abort and error
   assign job_clear = csr_unit_start;
+  assign error_handshake = axi_bvalid && bready_q && (axi_bresp != RESP_OKAY);
   assign error_now = b_valid_s1 && (b_resp_s1 != RESP_OKAY);
 
   pst_bf_stop u_stop (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .job_clear  (job_clear),
-      .error_now  (error_now),
-      .abort_now  (seq_unit_abort),
-      .stop_now   (stop_now),
-      .error_pulse(error_pulse)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job_clear      (job_clear),
+      .error_handshake(error_handshake),
+      .error_now      (error_now),
+      .abort_now      (seq_unit_abort),
+      .stop_now       (stop_now),
+      .error_pulse    (error_pulse)
   );
 
   // Input register

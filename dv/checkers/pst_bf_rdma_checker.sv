@@ -232,7 +232,7 @@ module pst_bf_rdma_checker #(
 
   // Error and idle
   assert property (@(posedge clk) disable iff (!rst_n) r_fire && axi_rresp != 2'b00 && !error_seen_q
-      && !csr_unit_start |=> ##1 rdma_seq_error || error_seen_q)
+      && !csr_unit_start |=> rdma_seq_error || error_seen_q)
   else $error("pst_bf_rdma: read error not reported");
 
   assert property (@(posedge clk) disable iff (!rst_n) rdma_seq_error |-> !error_seen_q)

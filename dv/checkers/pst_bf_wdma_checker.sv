@@ -275,7 +275,7 @@ module pst_bf_wdma_checker #(
 
   // Error, credit and idle
   assert property (@(posedge clk) disable iff (!rst_n) b_fire && axi_bresp != 2'b00 && !error_seen_q
-      && !csr_unit_start |=> ##1 wdma_seq_error || error_seen_q)
+      && !csr_unit_start |=> wdma_seq_error || error_seen_q)
   else $error("pst_bf_wdma: write error not reported");
 
   assert property (@(posedge clk) disable iff (!rst_n) wdma_seq_error |-> !error_seen_q)

@@ -528,9 +528,9 @@ module formal_bf_wdma
             if (u_wdma.b_valid_s1) assert (u_wdma.b_resp_s1 == RESP_OKAY);
           end
           // the job's last response can still carry an error once the harness has finished it
-          if (busy_q) assert (u_wdma.u_stop.stop_q == (stopped_q || u_wdma.u_stop.error_pulse_q));
+          if (busy_q) assert (u_wdma.u_stop.stop_q == stopped_q);
           if (stopped_q) assert (u_wdma.u_stop.stop_q);
-          if (!u_wdma.u_stop.stop_q) assert (!u_wdma.u_stop.error_seen_q);
+          if (!u_wdma.u_stop.stop_q) assert (!u_wdma.u_stop.error_seen_q || u_wdma.error_now);
           if (u_wdma.u_stop.error_pulse_q) assert (u_wdma.u_stop.error_seen_q);
           assert (line_address_q == OUT_BASE + AXI_ADDR_W'(next_line_q) * AXI_ADDR_W'(256));
           assert (band_offset_q == AXI_ADDR_W'(next_band_q) * AXI_ADDR_W'(SEGMENT_BYTES));
