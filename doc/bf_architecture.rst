@@ -292,6 +292,13 @@ software abort the sequencer starts no new group or load, lets the running group
 the completion once the read manager has drained its bursts, the write manager has finished every
 burst it issued and the pipelines are empty.
 
+The read and write managers raise their error pulses from the response at its handshake, so the
+sequencer sees an error in the cycle after it, and it sees a software abort in the cycle after the
+abort's setup phase. Requests that meet at the ports in one cycle therefore meet in the sequencer
+in one cycle too, where a read error wins over a write error and both win over an abort.
+``STATUS.aborting`` is taken from that cycle, while ``seq_unit_abort`` to the units is registered
+and follows a cycle later.
+
 Job completion bound
 --------------------
 

@@ -682,7 +682,12 @@ transfer takes place in a cycle where both are high. Signals are named source_de
      - One-cycle pulse for a software abort of the running job
    * - ``seq_unit_abort``
      - seq, all
-     - High from the first error or abort until the completion is posted
+     - High from the cycle after the sequencer takes the first error or abort until the completion
+       is posted
+   * - ``seq_csr_aborting``
+     - seq, csr
+     - ``STATUS.aborting``, high from the cycle in which the sequencer takes the first error or
+       abort until the completion is posted, one cycle ahead of ``seq_unit_abort``
    * - ``seq_csr_done``, ``seq_csr_status``
      - seq, csr
      - One-cycle pulse that posts the completion, with its status

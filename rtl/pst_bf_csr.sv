@@ -36,7 +36,7 @@ module pst_bf_csr
     output bf_job_t                              csr_unit_job,
     output logic                                 csr_unit_start,
     output logic                                 csr_seq_abort,
-    input  logic                                 seq_unit_abort,
+    input  logic                                 seq_csr_aborting,
     input  logic                                 seq_csr_done,
     input  bf_status_e                           seq_csr_status,
     input  logic       [pst_bf_pkg::COUNT_W-1:0] sum_csr_overflow_count,
@@ -243,7 +243,7 @@ module pst_bf_csr
       REG_STATUS: begin
         read_value        = '0;
         read_value[0]     = busy_q;
-        read_value[1]     = seq_unit_abort;
+        read_value[1]     = seq_csr_aborting;
         read_value[2]     = job_waiting;
         read_value[6:4]   = 3'(job_level);
         read_value[10:8]  = 3'(done_level);

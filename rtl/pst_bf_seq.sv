@@ -35,6 +35,7 @@ module pst_bf_seq
     input  logic       csr_unit_start,
     input  logic       csr_seq_abort,
     output logic       seq_unit_abort,
+    output logic       seq_csr_aborting,
     output logic       seq_csr_done,
     output bf_status_e seq_csr_status,
 
@@ -230,6 +231,11 @@ module pst_bf_seq
   end
 
   // Errors and abort
+  // The read and write units raise their error pulses in the cycle after the response's handshake,
+  // and a software abort arrives in the cycle after its setup phase. Requests that met at the ports
+  // therefore meet here too, and the status takes the read error, the write error and the abort in
+  // that order.
+  //
   // The job's last write response has been taken once every token is out and the sum and write
   // units are idle. The write unit counts that response from its handshake, which makes this hold
   // when an abort written in the same cycle arrives, and we ignore the abort from then on. A write
@@ -619,6 +625,7 @@ module pst_bf_seq
 
   // Outputs
   assign seq_unit_abort       = aborting_q;
+  assign seq_csr_aborting     = aborting_q || error_event;
   assign seq_csr_done         = seq_csr_done_q;
   assign seq_csr_status       = seq_csr_status_q;
   assign seq_seed_group_valid = seq_seed_group_valid_q;

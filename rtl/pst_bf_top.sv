@@ -89,6 +89,7 @@ module pst_bf_top #(
   logic                                                              csr_unit_start;
   logic                                                              csr_seq_abort;
   logic                                                              seq_unit_abort;
+  logic                                                              seq_csr_aborting;
   logic                                                              seq_csr_done;
   bf_status_e                                                        seq_csr_status;
   logic           [    COUNT_W-1:0]                                  sum_csr_overflow_count;
@@ -160,7 +161,7 @@ module pst_bf_top #(
       .csr_unit_job           (csr_unit_job),
       .csr_unit_start         (csr_unit_start),
       .csr_seq_abort          (csr_seq_abort),
-      .seq_unit_abort         (seq_unit_abort),
+      .seq_csr_aborting       (seq_csr_aborting),
       .seq_csr_done           (seq_csr_done),
       .seq_csr_status         (seq_csr_status),
       .sum_csr_overflow_count (sum_csr_overflow_count),
@@ -180,6 +181,7 @@ module pst_bf_top #(
       .csr_unit_start      (csr_unit_start),
       .csr_seq_abort       (csr_seq_abort),
       .seq_unit_abort      (seq_unit_abort),
+      .seq_csr_aborting    (seq_csr_aborting),
       .seq_csr_done        (seq_csr_done),
       .seq_csr_status      (seq_csr_status),
       .seq_rdma_load_valid (seq_rdma_load_valid),
