@@ -299,6 +299,10 @@ in one cycle too, where a read error wins over a write error and both win over a
 ``STATUS.aborting`` is taken from that cycle, while ``seq_unit_abort`` to the units is registered
 and follows a cycle later.
 
+A group that was held for the lanes when the job stopped is never offered after its completion,
+because the lanes would fetch its words into the next job's start. The sequencer offers no group,
+load or group command while no job runs.
+
 Job completion bound
 --------------------
 
@@ -391,7 +395,8 @@ credit timing, and with errors and aborts at any cycle. A group's B_b tokens com
 once it starts, so its tokens take exactly B_b cycles. A half's next load is never offered earlier
 than 16 + ``DIST_LATENCY`` cycles after the last token of a group on that half, and a load that is
 waiting for the half is offered exactly then. The same proof shows that no lane read of a half is
-in flight while it is filled.
+in flight while it is filled, and that once the job has ended no group or group command is offered,
+whatever group was held when it stopped.
 
 The proof takes the lanes' side as given. A lane reads a half only after a descriptor or token of a
 group on it, and its data arrive at most ``DIST_LATENCY`` + ``LANE_LATENCY`` - 1 +

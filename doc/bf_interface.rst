@@ -728,7 +728,8 @@ transfer takes place in a cycle where both are high. Signals are named source_de
        per-cycle transmit step (32 × COS_a) and the reciprocals of its band's segments
    * - ``seq_lane_next_valid``, ``seq_lane_next`` (``bf_lane_group_t``)
      - seq, dist
-     - The next group, valid once its half is loaded and its setup is known
+     - The next group, valid once its half is loaded and its setup is known. It is low from the
+       job's first error or abort on and while no job runs.
    * - ``dist_lane_job``, ``dist_lane_start``, ``dist_lane_seed_valid``,
        ``dist_lane_seed_element``, ``dist_lane_seed``, ``dist_lane_next_valid``,
        ``dist_lane_next``, ``dist_lane_token``

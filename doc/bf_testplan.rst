@@ -258,7 +258,8 @@ Cases
    * - ``abort_writes_pending``
      - A read error and a software abort while write responses take 600 cycles, with a job queued
        behind the first and a job pushed to the idle block as soon as the second completion is
-       popped, each of which must run bit-exact
+       popped, each of which must run bit-exact. The sequencer's checker fails a group, load or
+       group command offered between a completion and the next job's start.
    * - ``axi_long_stalls``
      - AR, R, AW, W and B each held off for 3,000 cycles in turn, with a second job queued
    * - ``push_edges``

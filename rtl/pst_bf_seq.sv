@@ -499,7 +499,9 @@ module pst_bf_seq
     end
   end
 
-  assign next_raise = next_held_q && setup_known_q && half_loaded[next_q.half]
+  // A group held when the job stopped stays held after its completion, so the raise also needs a
+  // running job. Offered then, the lanes would fetch its words into the next job's start.
+  assign next_raise = running_q && next_held_q && setup_known_q && half_loaded[next_q.half]
                    && !seq_lane_next_valid_q && !start_q && !aborting_q && !error_event;
 
   always_ff @(posedge clk or negedge rst_n) begin

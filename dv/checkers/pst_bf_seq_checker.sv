@@ -37,6 +37,7 @@ module pst_bf_seq_checker
   localparam int unsigned QUIET_CYCLES = 16 + DIST_LATENCY;
 
   logic [31:0]       cycle_q;
+  logic              job_running_q;
   logic              in_group_q;
   logic [15:0]       token_count_q;
   logic [31:0]       pair_q;
@@ -87,6 +88,7 @@ module pst_bf_seq_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle_q             <= '0;
+      job_running_q       <= 1'b0;
       in_group_q          <= 1'b0;
       token_count_q       <= '0;
       pair_q              <= '0;
@@ -105,6 +107,9 @@ module pst_bf_seq_checker
       written_clean_q     <= 1'b0;
     end else begin
       cycle_q <= cycle_q + 1'b1;
+      if (csr_unit_start || seq_csr_done) begin
+        job_running_q <= csr_unit_start;
+      end
       if (csr_unit_start) begin
         in_group_q         <= 1'b0;
         token_count_q      <= '0;
@@ -268,6 +273,12 @@ module pst_bf_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_unit_abort |-> !seq_lane_next_valid && !seq_seed_group_valid && !seq_rdma_load_valid)
   else $error("pst_bf_seq: new work offered during an abort");
+
+  // A group held when a job stopped belongs to that job alone
+  a_no_work_between_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !job_running_q |-> !seq_lane_next_valid && !seq_seed_group_valid && !seq_rdma_load_valid)
+  else $error("pst_bf_seq: work offered while no job runs");
 
   a_abort_held :
   assert property (@(posedge clk) disable iff (!rst_n)

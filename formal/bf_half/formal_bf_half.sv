@@ -411,6 +411,22 @@ module formal_bf_half
       end else begin
         assert (u_seq.last_band_length_minus1_q == LENGTH_MINUS1);
       end
+      // no group or command offered once the job has ended, whatever group it held when it
+      // stopped
+      if (started_q && !u_seq.running_q) begin
+        assert (!seq_lane_next_valid && !u_seq.seq_seed_group_valid_q);
+      end
+      // after the job's last command no group or command is left
+      if (u_seq.next_held_q && u_seq.next_q.job_last) begin
+        assert (!u_seq.command_more_q && !u_seq.seq_seed_group_valid_q);
+      end
+      if ((token_running || u_seq.tokens_done_q) && u_seq.run_job_last_q) begin
+        assert (!u_seq.command_more_q && !u_seq.seq_seed_group_valid_q && !u_seq.next_held_q
+                && !seq_lane_next_valid);
+      end
+      if (u_seq.tokens_done_q) begin
+        assert (u_seq.run_job_last_q && u_seq.prepare_q == '0);
+      end
       if (u_seq.seq_seed_group_valid_q) begin
         assert (u_seq.command_info_q.length_minus1 == LENGTH_MINUS1);
         assert (!u_seq.next_held_q && !seq_lane_next_valid);
