@@ -682,7 +682,12 @@ transfer takes place in a cycle where both are high. Signals are named source_de
      - One-cycle pulse for a software abort of the running job
    * - ``seq_unit_abort``
      - seq, all
-     - High from the first error or abort until the completion is posted
+     - High from the cycle after the sequencer takes the first error or abort until the completion
+       is posted
+   * - ``seq_csr_aborting``
+     - seq, csr
+     - ``STATUS.aborting``, high from the cycle in which the sequencer takes the first error or
+       abort until the completion is posted, one cycle ahead of ``seq_unit_abort``
    * - ``seq_csr_done``, ``seq_csr_status``
      - seq, csr
      - One-cycle pulse that posts the completion, with its status
@@ -697,7 +702,8 @@ transfer takes place in a cycle where both are high. Signals are named source_de
      - One-cycle pulse when every word of the oldest load has been written to the channel buffer
    * - ``rdma_seq_error``
      - rdma, seq
-     - One-cycle pulse at the first read error of a job
+     - One-cycle pulse at the first read error of a job, in the cycle after the handshake of the
+       beat that carries it
    * - ``rdma_seq_idle``
      - rdma, seq
      - No load in progress or queued and no burst outstanding
@@ -722,7 +728,8 @@ transfer takes place in a cycle where both are high. Signals are named source_de
        per-cycle transmit step (32 × COS_a) and the reciprocals of its band's segments
    * - ``seq_lane_next_valid``, ``seq_lane_next`` (``bf_lane_group_t``)
      - seq, dist
-     - The next group, valid once its half is loaded and its setup is known
+     - The next group, valid once its half is loaded and its setup is known. It is low from the
+       job's first error or abort on and while no job runs.
    * - ``dist_lane_job``, ``dist_lane_start``, ``dist_lane_seed_valid``,
        ``dist_lane_seed_element``, ``dist_lane_seed``, ``dist_lane_next_valid``,
        ``dist_lane_next``, ``dist_lane_token``
@@ -773,9 +780,10 @@ transfer takes place in a cycle where both are high. Signals are named source_de
        credits and spends one on each group of the last angle.
    * - ``wdma_seq_error``, ``wdma_seq_idle``
      - wdma, seq
-     - First write error of a job, and nothing buffered, issued or outstanding. The idle rises in
-       the cycle after the handshake of the last write response, and the sequencer takes that cycle
-       as the end of the job.
+     - One-cycle pulse at the first write error of a job, in the cycle after the handshake of its
+       response, and nothing buffered, issued or outstanding. The idle rises in the cycle after
+       the handshake of the last write response, and the sequencer takes that cycle as the end of
+       the job.
    * - ``sum_seq_idle``
      - sum, seq
      - No depth in flight in the lanes or the sum unit
