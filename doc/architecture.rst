@@ -109,6 +109,14 @@ registered samples, one stage later, and still finishes before the rows. It accu
 and drains in lockstep with its array, so the norm lanes see Sks, Ss and Sss of one candidate in
 the same cycle.
 
+A row sums each word in a prefix tree and carries the prefix from word to word. The last tree
+level and the carried prefix meet in carry-save rows, so the loop from one word to the next is two
+levels of 3:2 adders, and the rows are added in the following stage. That stage took the place of
+the tree's last adder, so the statistics keep their latency and stay in step with the array's
+sums. The window accumulators are split into halves in the same way as the PE accumulators, each
+with a registered carry into its high half, and every row has its own copy of the registered
+update flags, because one flag reaches 58 accumulator bits of a row.
+
 Normalization
 -------------
 

@@ -92,10 +92,11 @@ module pst_wstat
   logic [ARRAY_COLS-1:0] subtract_next;
   logic [ARRAY_COLS-1:0] add_next;
   logic [ARRAY_COLS-1:0] restart_next;
-  logic [ARRAY_COLS-1:0] wstat_row_subtract_q;
-  logic [ARRAY_COLS-1:0] wstat_row_add_q;
-  logic [ARRAY_COLS-1:0] wstat_row_restart_q;
-  logic wstat_row_first_word;
+  logic first_word_next;
+  logic [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] wstat_row_subtract_q;
+  logic [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] wstat_row_add_q;
+  logic [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] wstat_row_restart_q;
+  logic [ARRAY_ROWS-1:0] wstat_row_first_word_q;
 
   // Row sums
   logic [ARRAY_ROWS-1:0][ARRAY_COLS-1:0][SUM_W-1:0] row_wstat_sum;
@@ -156,12 +157,13 @@ module pst_wstat
     end
   end
 
-  assign wstat_row_first_word = seg_word_q[LEVELS+1] == '0;
-
-  // Window updates, shared by all rows
+  // Window updates and the first word of a line
   // The flags are decoded a stage early and registered, because each one reaches the
-  // accumulators of a column in every row and its buffer tree would otherwise sit in front of
-  // their adders.
+  // accumulators of a column or the running prefix of a row, and its buffer tree would otherwise
+  // sit in front of their adders. Every row has its own copy of the registers, so that one copy
+  // drives a single row. The copies must be kept, or synthesis joins them again.
+  assign first_word_next = seg_word_q[LEVELS-1] == '0;
+
   for (genvar col = 0; col < ARRAY_COLS; col++) begin : g_event
     localparam int START_POS = col + SEG_SKIP - 1;
     localparam int END_POS = col + SEG_SKIP + KERNEL_SAMPLES - 1;
@@ -181,20 +183,36 @@ module pst_wstat
     assign add_next[col] = seg_valid_q[DELAYED_STAGE-1] && seg_word_q[DELAYED_STAGE-1] == END_WORD;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wstat_row_subtract_q <= '0;
-      wstat_row_add_q      <= '0;
-      wstat_row_restart_q  <= '0;
-    end else begin
-      wstat_row_subtract_q <= subtract_next;
-      wstat_row_add_q      <= add_next;
-      wstat_row_restart_q  <= restart_next;
-    end
-  end
-
   // Rows
   for (genvar row = 0; row < ARRAY_ROWS; row++) begin : g_row
+    (* keep *)
+    logic [ARRAY_COLS-1:0] subtract_q;
+    (* keep *)
+    logic [ARRAY_COLS-1:0] add_q;
+    (* keep *)
+    logic [ARRAY_COLS-1:0] restart_q;
+    (* keep *)
+    logic                  first_word_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        subtract_q   <= '0;
+        add_q        <= '0;
+        restart_q    <= '0;
+        first_word_q <= 1'b0;
+      end else begin
+        subtract_q   <= subtract_next;
+        add_q        <= add_next;
+        restart_q    <= restart_next;
+        first_word_q <= first_word_next;
+      end
+    end
+
+    assign wstat_row_subtract_q[row]   = subtract_q;
+    assign wstat_row_add_q[row]        = add_q;
+    assign wstat_row_restart_q[row]    = restart_q;
+    assign wstat_row_first_word_q[row] = first_word_q;
+
     pst_wstat_row #(
         .ARRAY_COLS    (ARRAY_COLS),
         .KERNEL_SAMPLES(KERNEL_SAMPLES)
@@ -203,10 +221,10 @@ module pst_wstat
         .band_corr_seg_valid  (band_corr_seg_valid),
         .band_corr_seg_word   (band_corr_seg_word[row]),
         .wstat_row_stage_valid(seg_valid_q[PREFIX_STAGE:0]),
-        .wstat_row_first_word (wstat_row_first_word),
-        .wstat_row_subtract   (wstat_row_subtract_q),
-        .wstat_row_add        (wstat_row_add_q),
-        .wstat_row_restart    (wstat_row_restart_q),
+        .wstat_row_first_word (wstat_row_first_word_q[row]),
+        .wstat_row_subtract   (wstat_row_subtract_q[row]),
+        .wstat_row_add        (wstat_row_add_q[row]),
+        .wstat_row_restart    (wstat_row_restart_q[row]),
         .row_wstat_sum        (row_wstat_sum[row]),
         .row_wstat_square_sum (row_wstat_square_sum[row])
     );

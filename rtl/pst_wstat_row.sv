@@ -2,9 +2,10 @@
 //
 // As the segment words of a line arrive, the row registers their samples with the partial
 // products of their squares, adds those into the squares, then forms prefix sums of the samples
-// and of their squares, eight positions a word, in a log-depth tree followed by a running carry. The sum over a candidate window is the prefix at its end minus the prefix just before its
-// start, so each accumulator subtracts one prefix and later adds another. The accumulators wrap
-// modulo their width, which leaves the final sums exact.
+// and of their squares, eight positions a word, in a log-depth tree followed by a running carry.
+// The sum over a candidate window is the prefix at its end minus the prefix just before its start,
+// so each accumulator subtracts one prefix and later adds another. The accumulators wrap modulo
+// their width, which leaves the final sums exact.
 module pst_wstat_row
   import pst_pkg::AXI_DATA_W, pst_pkg::SAMPLE_W, pst_pkg::WORD_SAMPLES, pst_pkg::SUM_W,
       pst_pkg::SQUARE_SUM_W;
@@ -109,8 +110,8 @@ module pst_wstat_row
     end
   end
 
-  // Samples and squares, then one tree level per stage
-  for (genvar level = 0; level <= LEVELS; level++) begin : g_level
+  // Samples and squares, then one tree level per stage up to the last one
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level
     localparam int unsigned LEVEL_SUM_W = SAMPLE_W + level;
     localparam int unsigned LEVEL_PART_W = PART_W + level;
 
@@ -160,23 +161,54 @@ module pst_wstat_row
     end
   end
 
-  // Running prefix over the line
+  // Running prefix over the line, in carry-save rows
+  // The last tree level and the prefix carried from the words before are added as carry-save
+  // rows, so the loop that carries the prefix from word to word is two levels of 3:2 adders. Lane
+  // 7 holds the prefix of the whole word, which is the next word's carry. The first word of a
+  // line clears the carry, so its flag drives only the carried rows. The rows are added in the
+  // next stage, straight from their registers.
+  localparam int unsigned SPAN = 1 << (LEVELS - 1);
+  localparam int unsigned TREE_SUM_W = SAMPLE_W + LEVELS - 1;
+  localparam int unsigned TREE_PART_W = PART_W + LEVELS - 1;
+
+  logic [WORD_SAMPLES-1:0][TREE_SUM_W-1:0] tree_sum;
+  logic [WORD_SAMPLES-1:0][PARTS-1:0][TREE_PART_W-1:0] tree_square;
+  logic [1:0][SUM_W-1:0] carried_sum;
+  logic [PARTS-1:0][1:0][PART_SUM_W-1:0] carried_square;
+  logic [WORD_SAMPLES-1:0][1:0][SUM_W-1:0] prefix_sum_row_q;
+  logic [WORD_SAMPLES-1:0][PARTS-1:0][1:0][PART_SUM_W-1:0] prefix_square_row_q;
+
+  assign tree_sum    = g_level[LEVELS-1].sum_q;
+  assign tree_square = g_level[LEVELS-1].square_q;
+
+  assign carried_sum    = wstat_row_first_word ? '0 : prefix_sum_row_q[WORD_SAMPLES-1];
+  assign carried_square = wstat_row_first_word ? '0 : prefix_square_row_q[WORD_SAMPLES-1];
+
+  always_ff @(posedge clk) begin
+    if (wstat_row_stage_valid[LEVELS]) begin
+      for (int lane = 0; lane < WORD_SAMPLES; lane++) begin
+        logic [SUM_W-1:0] lower_sum;
+        lower_sum = (lane >= SPAN) ? SUM_W'($signed(tree_sum[lane-SPAN])) : '0;
+        prefix_sum_row_q[lane] <= sum_rows(carried_sum[0], carried_sum[1],
+                                           SUM_W'($signed(tree_sum[lane])), lower_sum);
+        for (int part = 0; part < PARTS; part++) begin
+          logic [PART_SUM_W-1:0] lower_square;
+          lower_square = (lane >= SPAN) ? PART_SUM_W'(tree_square[lane-SPAN][part]) : '0;
+          prefix_square_row_q[lane][part] <= square_rows(
+              carried_square[part][0], carried_square[part][1],
+              PART_SUM_W'(tree_square[lane][part]), lower_square);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (wstat_row_stage_valid[LEVELS+1]) begin
       for (int lane = 0; lane < WORD_SAMPLES; lane++) begin
-        if (wstat_row_first_word) begin
-          prefix_sum_q[lane] <= SUM_W'($signed(g_level[LEVELS].sum_q[lane]));
-        end else begin
-          prefix_sum_q[lane] <= prefix_sum_q[WORD_SAMPLES-1] +
-              SUM_W'($signed(g_level[LEVELS].sum_q[lane]));
-        end
+        prefix_sum_q[lane] <= prefix_sum_row_q[lane][0] + prefix_sum_row_q[lane][1];
         for (int part = 0; part < PARTS; part++) begin
-          if (wstat_row_first_word) begin
-            prefix_square_q[lane][part] <= PART_SUM_W'(g_level[LEVELS].square_q[lane][part]);
-          end else begin
-            prefix_square_q[lane][part] <= prefix_square_q[WORD_SAMPLES-1][part]
-                + PART_SUM_W'(g_level[LEVELS].square_q[lane][part]);
-          end
+          prefix_square_q[lane][part] <= prefix_square_row_q[lane][part][0]
+              + prefix_square_row_q[lane][part][1];
         end
       end
     end
@@ -192,6 +224,15 @@ module pst_wstat_row
   end
 
   // Candidate accumulators
+  localparam int unsigned SUM_LOW_W = (SUM_W + 1) / 2;
+  localparam int unsigned SUM_HIGH_W = SUM_W - SUM_LOW_W;
+  localparam int unsigned PART_LOW_W = (PART_SUM_W + 1) / 2;
+  localparam int unsigned PART_HIGH_W = PART_SUM_W - PART_LOW_W;
+
+  // Each accumulator is split into a low and a high half. The carry out of the low half is
+  // registered and goes into the high half with the next update, as in the correlator, so each
+  // adder in the loop is only half as long. The sum they stand for is the high half plus that
+  // carry, over the low half, which is what the row presents.
   for (genvar col = 0; col < ARRAY_COLS; col++) begin : g_col
     localparam int START_POS = col + SEG_SKIP - 1;
     localparam int END_POS = col + SEG_SKIP + KERNEL_SAMPLES - 1;
@@ -199,11 +240,16 @@ module pst_wstat_row
     localparam int END_LANE = END_POS % WORD_SAMPLES;
     localparam bit HAS_START = START_POS >= 0;
 
-    logic [SUM_W-1:0] sum_q;
-    logic [PARTS-1:0][PART_SUM_W-1:0] square_q;
     logic [SUM_W-1:0] sum_operand;
     logic [PARTS-1:0][PART_SUM_W-1:0] square_operand;
     logic carry;
+    logic update;
+    logic [SUM_LOW_W-1:0] sum_low_q;
+    logic [SUM_HIGH_W-1:0] sum_high_q;
+    logic sum_carry_q;
+    logic [SUM_LOW_W:0] sum_low_next;
+    logic [SUM_W-1:0] sum;
+    logic [PARTS-1:0][PART_SUM_W-1:0] square;
 
     // A start prefix is subtracted as its complement, and the missing one comes with the end
     // prefix of the same line. A restart then only loads the operand, which keeps it out of the
@@ -213,22 +259,81 @@ module pst_wstat_row
         delayed_square_q[END_LANE] : ~prefix_square_q[START_LANE];
     assign carry = HAS_START && wstat_row_add[col];
 
+    assign update = wstat_row_add[col] || wstat_row_subtract[col];
+
+    // Sum
+    assign sum_low_next = {1'b0, sum_low_q} + (SUM_LOW_W + 1)'(sum_operand[SUM_LOW_W-1:0])
+        + (SUM_LOW_W + 1)'(carry);
+
     always_ff @(posedge clk) begin
-      if (wstat_row_add[col] || wstat_row_subtract[col]) begin
+      if (update) begin
         if (wstat_row_restart[col]) begin
-          sum_q    <= sum_operand;
-          square_q <= square_operand;
+          sum_low_q   <= sum_operand[SUM_LOW_W-1:0];
+          sum_high_q  <= sum_operand[SUM_W-1:SUM_LOW_W];
+          sum_carry_q <= 1'b0;
         end else begin
-          sum_q <= sum_q + sum_operand + SUM_W'(carry);
-          for (int part = 0; part < PARTS; part++) begin
-            square_q[part] <= square_q[part] + square_operand[part] + PART_SUM_W'(carry);
-          end
+          sum_low_q   <= sum_low_next[SUM_LOW_W-1:0];
+          sum_high_q  <= sum_high_q + sum_operand[SUM_W-1:SUM_LOW_W] + SUM_HIGH_W'(sum_carry_q);
+          sum_carry_q <= sum_low_next[SUM_LOW_W];
         end
       end
     end
 
-    assign row_wstat_sum[col]        = sum_q;
-    assign row_wstat_square_sum[col] = square_q;
+    assign sum = {sum_high_q + SUM_HIGH_W'(sum_carry_q), sum_low_q};
+
+    // Squares, each part on its own
+    for (genvar part = 0; part < PARTS; part++) begin : g_part
+      logic [PART_LOW_W-1:0] low_q;
+      logic [PART_HIGH_W-1:0] high_q;
+      logic carry_q;
+      logic [PART_LOW_W:0] low_next;
+
+      assign low_next = {1'b0, low_q} + (PART_LOW_W + 1)'(square_operand[part][PART_LOW_W-1:0])
+          + (PART_LOW_W + 1)'(carry);
+
+      always_ff @(posedge clk) begin
+        if (update) begin
+          if (wstat_row_restart[col]) begin
+            low_q   <= square_operand[part][PART_LOW_W-1:0];
+            high_q  <= square_operand[part][PART_SUM_W-1:PART_LOW_W];
+            carry_q <= 1'b0;
+          end else begin
+            low_q   <= low_next[PART_LOW_W-1:0];
+            high_q  <= high_q + square_operand[part][PART_SUM_W-1:PART_LOW_W]
+                + PART_HIGH_W'(carry_q);
+            carry_q <= low_next[PART_LOW_W];
+          end
+        end
+      end
+
+      assign square[part] = {high_q + PART_HIGH_W'(carry_q), low_q};
+    end
+
+    assign row_wstat_sum[col]        = sum;
+    assign row_wstat_square_sum[col] = square;
   end
+
+  // Three rows to two carry-save rows, and a fourth row added into them
+  function automatic logic [1:0][SUM_W-1:0] sum_rows(
+      input logic [SUM_W-1:0] first, input logic [SUM_W-1:0] second,
+      input logic [SUM_W-1:0] third, input logic [SUM_W-1:0] fourth);
+    logic [SUM_W-1:0] partial;
+    logic [SUM_W-1:0] carry;
+    partial = first ^ second ^ third;
+    carry = SUM_W'({(first & second) | (first & third) | (second & third), 1'b0});
+    return {SUM_W'({(partial & carry) | (partial & fourth) | (carry & fourth), 1'b0}),
+            partial ^ carry ^ fourth};
+  endfunction
+
+  function automatic logic [1:0][PART_SUM_W-1:0] square_rows(
+      input logic [PART_SUM_W-1:0] first, input logic [PART_SUM_W-1:0] second,
+      input logic [PART_SUM_W-1:0] third, input logic [PART_SUM_W-1:0] fourth);
+    logic [PART_SUM_W-1:0] partial;
+    logic [PART_SUM_W-1:0] carry;
+    partial = first ^ second ^ third;
+    carry = PART_SUM_W'({(first & second) | (first & third) | (second & third), 1'b0});
+    return {PART_SUM_W'({(partial & carry) | (partial & fourth) | (carry & fourth), 1'b0}),
+            partial ^ carry ^ fourth};
+  endfunction
 
 endmodule

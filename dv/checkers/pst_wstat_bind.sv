@@ -26,5 +26,6 @@ bind pst_wstat pst_wstat_checker #(
     .wstat_row_subtract  (wstat_row_subtract_q),
     .wstat_row_add       (wstat_row_add_q),
     .wstat_row_restart   (wstat_row_restart_q),
+    .wstat_row_first_word(wstat_row_first_word_q),
     .kern_restart_valid  (kern_restart_q && kern_valid_q[KERN_STAGE])
 );

@@ -32,9 +32,10 @@ module pst_wstat_checker #(
     input logic                  kern_done_q,
     input logic                  transfer,
     input logic                  buffer_busy_q,
-    input logic [ARRAY_COLS-1:0] wstat_row_subtract,
-    input logic [ARRAY_COLS-1:0] wstat_row_add,
-    input logic [ARRAY_COLS-1:0] wstat_row_restart,
+    input logic [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] wstat_row_subtract,
+    input logic [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] wstat_row_add,
+    input logic [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] wstat_row_restart,
+    input logic [ARRAY_ROWS-1:0]                 wstat_row_first_word,
     input logic                  kern_restart_valid
 );
 
@@ -232,6 +233,15 @@ module pst_wstat_checker #(
 
   assert property (@(posedge clk) disable iff (!rst_n) (wstat_row_subtract & wstat_row_add) == '0)
   else $error("pst_wstat: start and end prefix of one window in the same cycle");
+
+  // Every row's copy of the update flags holds the same value
+  for (genvar row = 1; row < ARRAY_ROWS; row++) begin : g_copy
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wstat_row_subtract[row] == wstat_row_subtract[0] && wstat_row_add[row] == wstat_row_add[0]
+        && wstat_row_restart[row] == wstat_row_restart[0]
+        && wstat_row_first_word[row] == wstat_row_first_word[0])
+    else $error("pst_wstat: the update flags of row %0d differ from those of row 0", row);
+  end
 
   // Accumulators hand over before they restart
   assert property (@(posedge clk) disable iff (!rst_n)
