@@ -128,10 +128,14 @@ exactly the same lane value, take the inverse square root from a 1,536-entry tab
 Newton step, and multiply by the normalized numerator. Each product is reduced to two carry-save
 rows in one stage (``pst_product``), the rows are added in chunks of 18 bits in the next, and the
 chunks are joined in the stage after, so no stage holds a carry chain longer than a chunk. The
-table is read in two stages (every group's entry, then the group), and the Newton product's tree
-is split over two stages, so a candidate takes 24 cycles (``NORM_LATENCY``) through a lane. The
-drain loop of an array (lanes, peak unit and two cycles of handshake) is then 122 cycles, two more
-than a point, so the norm lanes now pace an array that has its next point ready. The lane value is the block's NCC.
+wide products are built as two trees whose four rows go down to two in a stage of their own: num
+and both energies split at multiplier bit 7, and Ek x Es at the middle of Es. Ek is registered
+once for each lane, so a bit of it drives the rows of one lane only. The table is read in two
+stages (every group's entry, then the group), with an offset register for each part of each
+group's table, and the Newton product's tree is split over two stages, so a candidate takes 26
+cycles (``NORM_LATENCY``) through a lane. The drain loop of an array (lanes, peak unit and two
+cycles of handshake) is then 124 cycles, four more than a point, so the norm lanes now pace an
+array that has its next point ready. The lane value is the block's NCC.
 The argmax, the tie rule, the threshold and the fit all use it, so the reference model reproduces
 the records bit for bit.
 

@@ -678,7 +678,7 @@ ahead of a point when it is dispatched.
    * - N
      - Drain beat into the norm lanes
      - Candidate beat out of them (``NORM_LATENCY``)
-     - 24
+     - 26
    * - P
      - First beat of a point at the peak unit
      - ``peak_norm_ready`` high again
@@ -719,16 +719,17 @@ comes two cycles after the capture at the earliest. One turn of the ready loop, 
 beat to the next one on the same array, is N + P + 2 cycles: the lanes, the peak unit, one cycle
 for ``norm_corr_ready`` to follow and one for the drain to start.
 
-At full size with N = 24 and P = 96, A is 68 and F is 190 as long as C is at most 188 cycles, so T =
-214 + R + W + S. The record bound of 1,024 then holds when R + W + S is at most 810. The correlator
+At full size with N = 26 and P = 96, A is 70 and F is 194 as long as C is at most 192 cycles, so T =
+220 + R + W + S. The record bound of 1,024 then holds when R + W + S is at most 804. The correlator
 captures a point KERNEL_SAMPLES + 3 cycles after the beat that starts its last line (proved at the
 proof size), which gives C = H × B + KERNEL_SAMPLES + 3 = 147 cycles at full size. R at full size
 was proved as 104 cycles before the fit and the divider gained pipeline stages for timing, and that
 proof no longer finishes, so the full-size sum is not proved. The top-level tests check the whole
 bound on every point. A loop of N + P + 2 cycles longer than the 120 cycles of a point does not
 break the record bound, because the drain buffer then holds the next dispatch back, but it lowers
-the throughput. With N = 24 and P = 96 the loop is 122 cycles, two more than a point, because the
-lanes gained two stages for timing (the table read and the Newton product).
+the throughput. With N = 26 and P = 96 the loop is 124 cycles, four more than a point, because the
+lanes gained four stages for timing (the table read, the Newton product, the energies and the
+energy product).
 
 At the reduced size (a 2 by 3 array, a 3 by 2 kernel and B = 8) the proofs use L = 15, P = 100 and R
 = 160, and the band dispatches the next point within 100 cycles of the previous one when its line
@@ -1040,13 +1041,13 @@ point (84 of 120 at full size).
      - peak
      - Record taken
 
-The norm lanes have a fixed latency of 24 cycles (``NORM_LATENCY``) and never stall.
+The norm lanes have a fixed latency of 26 cycles (``NORM_LATENCY``) and never stall.
 ``norm_corr_ready`` is ``peak_norm_ready`` masked while a point is inside the lanes. The peak unit
 raises ``peak_norm_ready`` again at most 96 cycles after the first beat of a point reached it, not
 counting cycles in which ``peak_wdma_valid`` is high and ``wdma_peak_ready`` low.
 ``norm_corr_ready`` may follow ``peak_norm_ready`` one cycle late, and the next drain starts in the
-cycle after that, so the loop from one drain start to the next takes at most 24 + 96 + 1 + 1 = 122
-cycles, two more than the 120 cycles of a point. Lanes whose valid bit is low carry no defined lane
+cycle after that, so the loop from one drain start to the next takes at most 26 + 96 + 1 + 1 = 124
+cycles, four more than the 120 cycles of a point. Lanes whose valid bit is low carry no defined lane
 value or Es-zero flag.
 
 Reduced sizes

@@ -1,8 +1,8 @@
 // Normalization unit: four NCC lanes and the shared kernel energy
 //
 // Each drain beat carries four candidates, which the lanes turn into lane values with a fixed
-// latency of 24 cycles and no stall. Ek is formed once per beat in its own five-stage pipe and
-// meets the lanes at their energy product. A small control pipe carries the beat's framing and
+// latency of 26 cycles and no stall. Ek is formed once per beat in its own six-stage pipe, which
+// ends in one copy for each lane, and meets the lanes at their energy product. A small control pipe carries the beat's framing and
 // point descriptor alongside, and the corr handshake is held off while any beat is in flight.
 module pst_norm
   import pst_pkg::NORM_LANES, pst_pkg::NORM_LATENCY, pst_pkg::LANE_W, pst_pkg::ENERGY_W,
@@ -24,7 +24,7 @@ module pst_norm
     output logic            norm_csr_idle
 );
 
-  localparam int unsigned EK_STAGE = 5;
+  localparam int unsigned EK_STAGE = 6;
 
   typedef struct packed {
     logic                  first;
@@ -37,10 +37,10 @@ module pst_norm
   logic          [  NORM_LATENCY:1]             stage_valid_q;
   beat_control_t                                control_s        [       1:NORM_LATENCY];
   logic                                         ek_zero_s        [EK_STAGE:NORM_LATENCY];
-  logic          [    ENERGY_W-1:0]             ek_mantissa_s5;
-  logic          [             5:0]             ek_shift_s5;
-  logic          [  NORM_LANES-1:0][LANE_W-1:0] lane_value_s24;
-  logic          [  NORM_LANES-1:0]             lane_es_zero_s24;
+  logic          [  NORM_LANES-1:0][ENERGY_W-1:0] ek_mantissa_s6;
+  logic          [             5:0]             ek_shift_s6;
+  logic          [  NORM_LANES-1:0][LANE_W-1:0] lane_value_s26;
+  logic          [  NORM_LANES-1:0]             lane_es_zero_s26;
   logic                                         busy_next;
   logic                                         ready_q;
   logic                                         idle_q;
@@ -82,15 +82,16 @@ module pst_norm
 
   // Kernel energy, shared by the lanes
   pst_norm_energy #(
-      .WINDOW_SIZE(WINDOW_SIZE)
+      .WINDOW_SIZE(WINDOW_SIZE),
+      .COPIES     (NORM_LANES)
   ) u_energy (
       .clk                    (clk),
       .norm_energy_enable     (stage_enable[EK_STAGE-1:0]),
       .norm_energy_sum        ($signed(wstat_norm_beat.sk)),
       .norm_energy_square_sum (wstat_norm_beat.skk),
-      .energy_norm_mantissa_s5(ek_mantissa_s5),
-      .energy_norm_shift_s5   (ek_shift_s5),
-      .energy_norm_zero_s5    (ek_zero_s[EK_STAGE])
+      .energy_norm_mantissa_s6(ek_mantissa_s6),
+      .energy_norm_shift_s6   (ek_shift_s6),
+      .energy_norm_zero_s6    (ek_zero_s[EK_STAGE])
   );
 
   for (genvar stage = EK_STAGE + 1; stage <= NORM_LATENCY; stage++) begin : g_ek_zero
@@ -112,11 +113,11 @@ module pst_norm
         .norm_lane_ss            ($signed(wstat_norm_beat.ss[lane])),
         .norm_lane_sss           (wstat_norm_beat.sss[lane]),
         .norm_lane_sk            ($signed(wstat_norm_beat.sk)),
-        .norm_lane_ek_mantissa_s5(ek_mantissa_s5),
-        .norm_lane_ek_shift_s5   (ek_shift_s5),
-        .norm_lane_ek_zero_s5    (ek_zero_s[EK_STAGE]),
-        .lane_norm_value_s24     (lane_value_s24[lane]),
-        .lane_norm_es_zero_s24   (lane_es_zero_s24[lane])
+        .norm_lane_ek_mantissa_s6(ek_mantissa_s6[lane]),
+        .norm_lane_ek_shift_s6   (ek_shift_s6),
+        .norm_lane_ek_zero_s6    (ek_zero_s[EK_STAGE]),
+        .lane_norm_value_s26     (lane_value_s26[lane]),
+        .lane_norm_es_zero_s26   (lane_es_zero_s26[lane])
     );
   end
 
@@ -128,8 +129,8 @@ module pst_norm
     norm_peak_beat.first   = control_s[NORM_LATENCY].first;
     norm_peak_beat.last    = control_s[NORM_LATENCY].last;
     norm_peak_beat.valid   = control_s[NORM_LATENCY].valid;
-    norm_peak_beat.lane    = lane_value_s24;
-    norm_peak_beat.es_zero = lane_es_zero_s24;
+    norm_peak_beat.lane    = lane_value_s26;
+    norm_peak_beat.es_zero = lane_es_zero_s26;
     norm_peak_beat.ek_zero = ek_zero_s[NORM_LATENCY];
     norm_peak_beat.point   = control_s[NORM_LATENCY].point;
   end

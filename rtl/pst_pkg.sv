@@ -122,7 +122,7 @@ package pst_pkg;
   localparam int unsigned DRAIN_CYCLES = (CANDIDATES + NORM_LANES - 1) / NORM_LANES;
 
   // Cycles from a drain beat entering a norm lane to its candidate beat leaving it
-  localparam int unsigned NORM_LATENCY = 24;
+  localparam int unsigned NORM_LATENCY = 26;
 
   // Streams of the read port
   typedef enum logic {

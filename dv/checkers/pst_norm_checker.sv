@@ -18,10 +18,10 @@ module pst_norm_checker #(
     input pst_pkg::pst_lane_beat_t                          norm_peak_beat,
     input logic                                             peak_norm_ready,
     input logic                                             norm_csr_idle,
-    input logic                                             ek_valid_s5,
-    input logic                     [pst_pkg::ENERGY_W-1:0] ek_mantissa_s5,
-    input logic                     [                  5:0] ek_shift_s5,
-    input logic                                             ek_zero_s5
+    input logic                                             ek_valid_s6,
+    input logic [pst_pkg::NORM_LANES-1:0][pst_pkg::ENERGY_W-1:0] ek_mantissa_s6,
+    input logic                     [                  5:0] ek_shift_s6,
+    input logic                                             ek_zero_s6
 );
 
   import pst_pkg::*;
@@ -73,13 +73,15 @@ module pst_norm_checker #(
       wstat_norm_beat.sk
   ));
 
-  // Kernel energy, shared by the lanes
-  a_kernel_energy :
-  assert property (@(posedge clk) disable iff (!rst_n) ek_valid_s5 |-> ek_zero_s5 == ($past(
-      ek_expected, 5
-  ) == 0) && (ek_zero_s5 || (longint'(ek_mantissa_s5 >> ek_shift_s5) == $past(
-      ek_expected, 5
-  ) && ek_mantissa_s5[ENERGY_W-1])));
+  // Kernel energy, shared by the lanes, in every lane's copy
+  for (genvar copy = 0; copy < NORM_LANES; copy++) begin : g_kernel_energy
+    a_kernel_energy :
+    assert property (@(posedge clk) disable iff (!rst_n) ek_valid_s6 |-> ek_zero_s6 == ($past(
+        ek_expected, 6
+    ) == 0) && (ek_zero_s6 || (longint'(ek_mantissa_s6[copy] >> ek_shift_s6) == $past(
+        ek_expected, 6
+    ) && ek_mantissa_s6[copy][ENERGY_W-1])));
+  end
 
   // Drain framing
   a_first_when_ready :
@@ -147,7 +149,7 @@ endmodule
 // Step-by-step check of one NCC lane against the lane value definition, on every candidate. Each
 // register of the lane is compared with the quantity it must hold, computed here from the lane's
 // registers some stages earlier, so a wrong carry is caught even where it rarely reaches the value.
-// A candidate takes 24 cycles through the lane, so some histories are longer than ten cycles
+// A candidate takes 26 cycles through the lane, so some histories are longer than ten cycles
 /* verilator lint_off TICKCOUNT */
 module pst_norm_lane_checker #(
     parameter int unsigned WINDOW_SIZE = 120
@@ -158,26 +160,27 @@ module pst_norm_lane_checker #(
     input logic signed [       pst_pkg::SUM_W-1:0] norm_lane_ss,
     input logic        [pst_pkg::SQUARE_SUM_W-1:0] norm_lane_sss,
     input logic signed [       pst_pkg::SUM_W-1:0] norm_lane_sk,
-    input logic        [    pst_pkg::ENERGY_W-1:0] ek_mantissa_s5,
-    input logic        [                      5:0] ek_shift_s5,
-    input logic                                    ek_zero_s5,
-    input logic        [    pst_pkg::ENERGY_W-1:0] es_mantissa_s5,
-    input logic        [                      5:0] es_shift_s5,
-    input logic                                    es_zero_s5,
-    input logic signed [       pst_pkg::NUM_W-1:0] num_s4,
+    input logic        [    pst_pkg::ENERGY_W-1:0] ek_mantissa_s6,
+    input logic        [                      5:0] ek_shift_s6,
+    input logic                                    ek_zero_s6,
+    input logic        [    pst_pkg::ENERGY_W-1:0] es_mantissa_s6,
+    input logic        [                      5:0] es_shift_s6,
+    input logic                                    es_zero_s6,
     input logic signed [       pst_pkg::NUM_W-1:0] num_s5,
-    input logic        [       pst_pkg::NUM_W-2:0] magnitude_s6,
-    input logic        [                     23:0] numerator_s7,
-    input logic        [                     31:0] scaled_s8,
-    input logic        [     pst_pkg::RSQRT_W-1:0] seed_s10,
+    input logic signed [       pst_pkg::NUM_W-1:0] num_s6,
+    input logic        [       pst_pkg::NUM_W-2:0] magnitude_s7,
+    input logic        [                     23:0] numerator_s8,
+    input logic [1:0][2*pst_pkg::ENERGY_W-1:0]     energy_row_s8,
     input logic        [                     31:0] scaled_s10,
-    input logic        [                     32:0] t_s17,
-    input logic        [     pst_pkg::RSQRT_W-1:0] seed_s17,
-    input logic        [                     23:0] root_s20,
-    input logic        [                     23:0] numerator_s20,
+    input logic        [     pst_pkg::RSQRT_W-1:0] seed_s12,
+    input logic        [                     31:0] scaled_s12,
+    input logic        [                     32:0] t_s19,
+    input logic        [     pst_pkg::RSQRT_W-1:0] seed_s19,
+    input logic        [                     23:0] root_s22,
+    input logic        [                     23:0] numerator_s22,
     input logic        [                     21:0] scale,
-    input logic signed [      pst_pkg::LANE_W-1:0] lane_norm_value_s24,
-    input logic                                    lane_norm_es_zero_s24
+    input logic signed [      pst_pkg::LANE_W-1:0] lane_norm_value_s26,
+    input logic                                    lane_norm_es_zero_s26
 );
 
   import pst_pkg::*;
@@ -236,6 +239,7 @@ module pst_norm_lane_checker #(
   wide_t       ek;
   wide_t       es;
   wide_t       product;
+  wide_t       mantissa_product;
   wide_t       magnitude;
   logic        nonzero;
   wide_t       num_expected;
@@ -261,105 +265,114 @@ module pst_norm_lane_checker #(
                         - wide_t'(norm_lane_sk) * wide_t'(norm_lane_ss);
   assign es_expected = wide_t'(WINDOW_SIZE) * wide_t'(norm_lane_sss)
                        - wide_t'(norm_lane_ss) * wide_t'(norm_lane_ss);
-  assign ek = wide_t'(ek_mantissa_s5) >> ek_shift_s5;
-  assign es = wide_t'(es_mantissa_s5) >> es_shift_s5;
+  assign ek = wide_t'(ek_mantissa_s6) >> ek_shift_s6;
+  assign es = wide_t'(es_mantissa_s6) >> es_shift_s6;
   assign product = ek * es;
-  assign magnitude = wide_t'(num_s5[NUM_W-1] ? -num_s5 : num_s5);
-  assign nonzero = !ek_zero_s5 && !es_zero_s5 && num_s5 != '0;
-  assign numerator_expected = (wide_t'(magnitude_s6) << leading_zeros(
-      wide_t'(magnitude_s6), 37
+  assign mantissa_product = wide_t'(ek_mantissa_s6) * wide_t'(es_mantissa_s6);
+  assign magnitude = wide_t'(num_s6[NUM_W-1] ? -num_s6 : num_s6);
+  assign nonzero = !ek_zero_s6 && !es_zero_s6 && num_s6 != '0;
+  assign numerator_expected = (wide_t'(magnitude_s7) << leading_zeros(
+      wide_t'(magnitude_s7), 37
   )) >> 13;
   assign scaled_expected = (product << (2 * even_shift(product))) >> 40;
-  assign seed_expected = table_entry((wide_t'(scaled_s8) >> 21) - 512);
-  assign t_expected = (wide_t'(scaled_s10) * wide_t'(seed_s10) * wide_t'(seed_s10)) >> 32;
-  assign root_expected = wide_t'(seed_s17) * ((wide_t'(3) << 32) - wide_t'(t_s17)) >> 26;
-  assign scale_expected = (wide_t'(numerator_s20) * wide_t'(root_s20)) >> 26;
-  assign lane_expected = lane_value(magnitude, num_s5[NUM_W-1], ek, es);
+  assign seed_expected = table_entry((wide_t'(scaled_s10) >> 21) - 512);
+  assign t_expected = (wide_t'(scaled_s12) * wide_t'(seed_s12) * wide_t'(seed_s12)) >> 32;
+  assign root_expected = wide_t'(seed_s19) * ((wide_t'(3) << 32) - wide_t'(t_s19)) >> 26;
+  assign scale_expected = (wide_t'(numerator_s22) * wide_t'(root_s22)) >> 26;
+  assign lane_expected = lane_value(magnitude, num_s6[NUM_W-1], ek, es);
 
   a_num :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[3]
-  ) |-> num_s4 == NUM_W'($past(
-      num_expected, 4
+      norm_lane_enable[4]
+  ) |-> num_s5 == NUM_W'($past(
+      num_expected, 5
   )));
 
   a_energy :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[4]
-  ) |-> es_zero_s5 == ($past(
-      es_expected, 5
-  ) == '0) && (es_zero_s5 || (es == $past(
-      es_expected, 5
-  ) && es_mantissa_s5[ENERGY_W-1])));
+      norm_lane_enable[5]
+  ) |-> es_zero_s6 == ($past(
+      es_expected, 6
+  ) == '0) && (es_zero_s6 || (es == $past(
+      es_expected, 6
+  ) && es_mantissa_s6[ENERGY_W-1])));
 
   a_magnitude :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[5]
-  ) |-> magnitude_s6 == 37'($past(
+      norm_lane_enable[6]
+  ) |-> magnitude_s7 == 37'($past(
       magnitude
   )));
 
   a_numerator :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[6]
+      norm_lane_enable[7]
   ) && $past(
-      magnitude_s6
-  ) != '0 |-> numerator_s7 == 24'($past(
+      magnitude_s7
+  ) != '0 |-> numerator_s8 == 24'($past(
       numerator_expected
+  )));
+
+  // The two rows of the split energy product add up to the whole product of the mantissas
+  a_energy_rows :
+  assert property (@(posedge clk) disable iff (!warm) $past(
+      norm_lane_enable[7]
+  ) |-> 72'(wide_t'(energy_row_s8[0]) + wide_t'(energy_row_s8[1])) == 72'($past(
+      mantissa_product, 2
   )));
 
   a_normalized_product :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[7]
+      norm_lane_enable[9]
   ) && $past(
-      nonzero, 3
-  ) |-> scaled_s8 == 32'($past(
-      scaled_expected, 3
+      nonzero, 4
+  ) |-> scaled_s10 == 32'($past(
+      scaled_expected, 4
   )));
 
   a_seed :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[9]
+      norm_lane_enable[11]
   ) && $past(
-      nonzero, 5
-  ) |-> seed_s10 == RSQRT_W'($past(
+      nonzero, 6
+  ) |-> seed_s12 == RSQRT_W'($past(
       seed_expected, 2
-  )) && seed_s10[RSQRT_W-1]);
+  )) && seed_s12[RSQRT_W-1]);
 
   a_newton_t :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[16]
+      norm_lane_enable[18]
   ) && $past(
-      nonzero, 12
-  ) |-> t_s17 == 33'($past(
+      nonzero, 13
+  ) |-> t_s19 == 33'($past(
       t_expected, 7
   )));
 
   a_newton_root :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[19]
+      norm_lane_enable[21]
   ) && $past(
-      nonzero, 15
-  ) |-> root_s20 == 24'($past(
+      nonzero, 16
+  ) |-> root_s22 == 24'($past(
       root_expected, 3
   )));
 
   a_scale :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[21]
+      norm_lane_enable[23]
   ) && $past(
-      nonzero, 17
+      nonzero, 18
   ) |-> scale == 22'($past(
       scale_expected, 2
   )));
 
   a_lane_value :
   assert property (@(posedge clk) disable iff (!warm) $past(
-      norm_lane_enable[23]
-  ) |-> lane_norm_value_s24 == LANE_W'($past(
-      lane_expected, 19
-  )) && lane_norm_es_zero_s24 == $past(
-      es_zero_s5, 19
+      norm_lane_enable[25]
+  ) |-> lane_norm_value_s26 == LANE_W'($past(
+      lane_expected, 20
+  )) && lane_norm_es_zero_s26 == $past(
+      es_zero_s6, 20
   ));
 
 endmodule
