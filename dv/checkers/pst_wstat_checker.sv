@@ -234,12 +234,15 @@ module pst_wstat_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) (wstat_row_subtract & wstat_row_add) == '0)
   else $error("pst_wstat: start and end prefix of one window in the same cycle");
 
-  // Every row's copy of the update flags holds the same value
+  // Every row's copy of the update flags holds the same value. The first-word flag is decoded from
+  // the word index whether a word is valid or not, so it is unknown where the load leaves the index
+  // unknown, and the copies are compared including unknown bits.
   for (genvar row = 1; row < ARRAY_ROWS; row++) begin : g_copy
     assert property (@(posedge clk) disable iff (!rst_n)
-        wstat_row_subtract[row] == wstat_row_subtract[0] && wstat_row_add[row] == wstat_row_add[0]
-        && wstat_row_restart[row] == wstat_row_restart[0]
-        && wstat_row_first_word[row] == wstat_row_first_word[0])
+        wstat_row_subtract[row] === wstat_row_subtract[0]
+        && wstat_row_add[row] === wstat_row_add[0]
+        && wstat_row_restart[row] === wstat_row_restart[0]
+        && wstat_row_first_word[row] === wstat_row_first_word[0])
     else $error("pst_wstat: the update flags of row %0d differ from those of row 0", row);
   end
 
