@@ -14,9 +14,23 @@ A case is a JSON file in ``dv/tests/cases/bf``. ``dv/model/bf_gen.py`` turns it 
 image (``memory.hex``), a script of APB and memory commands (``script.txt``) and the expected
 frames and completions, and the testbench (top module ``tb_bf_top``) runs the script from the
 folder given by ``+dir=``. It writes the completions it popped, timing marks, the lane
-utilization and dumps of the output regions, and ``dv/model/bf_check.py`` compares them with the
-model. The generator fills every output region with a pattern that no output word can take, so a
-word written in the wrong place or not written shows.
+utilization, every read and write address with the posted completions between them, and dumps of
+the output regions, and ``dv/model/bf_check.py`` compares them with the model. The generator fills
+every output region with a pattern that no output word can take, so a word written in the wrong
+place or not written shows.
+
+A case that lists ``traffic`` among its checks also has its addresses checked job by job against
+the traffic rules of the interface specification. The model lists every 32-byte word a job reads,
+band by band, angle by angle and element by element, leaving out the words outside the record, and
+every write burst, band by band and line by line, each segment cut at 256-byte boundaries. The
+addresses between two posted completions must be exactly these for a job that completes done, and
+a prefix of them for a job that ends in error or abort. A read outside the record, a word read
+twice or out of order, or a segment written out of turn then fails the case even where the output
+is right.
+
+In every case the testbench also fails a ``COMPLETION``, ``COMPLETION_OVERFLOW`` or
+``COMPLETION_SATURATED`` read with a bit set outside its fields, and a new read burst presented
+from the second cycle after a read error until the job's completion is posted.
 
 .. list-table:: Testbench parts
    :header-rows: 1
@@ -32,8 +46,9 @@ word written in the wrong place or not written shows.
        (each SETUP in the cycle after the ACCESS before). It counts every access's wait states
        and fails one that waits longer than the specification allows.
    * - ``dv/bf/tb/pst_bf_tb_axi_memory.sv``
-     - AXI4 subordinate with read and write latency, random stalls on every channel, error
-       injection by address, a write response held until released, and reset
+     - AXI4 subordinate with read and write latency, random stalls on every channel, any channel
+       held off for a given number of cycles, error injection by address, a write response held
+       until released, and reset
    * - ``dv/bf/tb/pst_bf_tb_cover.sv``
      - Cover points on the ports and on the testbench's own copy of the job registers
    * - ``dv/checkers/pst_bf_top_checker.sv``
@@ -104,6 +119,10 @@ the ports whose cycle relations the specification fixes.
   fixed number of cycles after its start condition, measured once by a push to an idle block
   (``calibrate_start``), so the first AR shows the cycle in which a job started.
 
+* For a read error the memory holds the read data channel off from before the job's first beat,
+  or from the first beat of a chosen load on, with the error armed on that beat, and ends the hold
+  so that the beat's handshake falls in Y. A held write response can be released in the same Y.
+
 Each aimed case fails when its aim misses: the testbench checks that the held response went out
 in cycle Y and that the setup phase lay where it was aimed, and ``expect_post`` and
 ``expect_start`` fail when ``irq`` or the first AR come in another cycle.
@@ -138,6 +157,12 @@ in cycle Y and that the setup phase lay where it was aimed, and ``expect_post`` 
      - A geometry, angle, weight or window write in the access right after a push, since one APB
        port cannot carry both in one cycle
      - Every job runs with the values its push copied
+   * - ``collide_errors``
+     - Abort in the cycle of a read error, one cycle before and one after, abort in the cycle of
+       a write error on a job's first write response, a read error and a write error in one
+       cycle, and ``STATUS`` read in the cycle after a read error and after a write error
+     - Read error, aborted and read error, write error, read error, and aborting set in both
+       reads. No new read burst is presented from the second cycle after a read error on.
    * - ``apb_back_to_back``
      - Push set up in the posting cycle right after a staging write, to a full queue whose head
        job leaves at the edge that ends that cycle
@@ -154,9 +179,11 @@ Only the two hardest units have testbenches of their own. ``dv/bf/unit/lane`` ru
 against its own seeds, a channel buffer model and the specification's formulas, and compares the
 lane's receive distance with (isqrt(RT) + 1) >> 1 at every depth over the whole allowed geometry at
 full width, including z_0 of exactly 16 samples and the largest lateral offset. ``dv/bf/unit/sum``
-checks the accumulator banking and the three modes with 1 to 8 angles, short bands, partial
-groups, gaps between tokens, the angle interlock at its minimum, every output shift and saturation
-both ways, at the reduced size and at the full size.
+runs at one size of its own, 8 elements, 16-sample bands and 8 lines. It checks the accumulator
+banking and the three modes with 1, 2, 3, 4, 5 and 8 angles, partial groups, gaps between tokens,
+the angle interlock at its minimum, the output shifts 0, 3 to 9, 11, 12 and 23, and saturation both
+ways. At 16-sample bands no band can be shorter than the others, so short last bands are left to
+the cases.
 
 Cases
 -----
@@ -202,7 +229,7 @@ Cases
    * - ``error_read_mid_band``, ``error_read_first_window``, ``error_write``, ``error_abort``
      - Each error or abort, then a queued job that runs clean and bit-exact
    * - ``collide_push_start``, ``collide_completion``, ``collide_abort_finish``,
-       ``collide_abort_last_response``, ``collide_write_after_push``
+       ``collide_abort_last_response``, ``collide_write_after_push``, ``collide_errors``
      - Same-cycle requests, as listed under Aimed accesses
    * - ``apb_back_to_back``
      - Accesses set up right after the access phase before, each checked for the wait states
@@ -212,6 +239,44 @@ Cases
        abort that aborts only the running job, a refused push with ``IRQ_STATUS`` read, cleared
        with ``apb_pstrb[0]`` low and high and read again, pops with ``STATUS`` and the head counts
        read between them, and a push right after a write to an unmapped address at 0x0A0
+   * - ``regs_access_rules``
+     - Every register word on an idle block: the stored bits and each byte strobe of every
+       read-write register, writes to the read-only words and to ``CONTROL`` without its action
+       bits, and every unmapped word, each read back. A job loaded one byte at a time, with other
+       data in the bytes outside the strobe, then runs bit-exact, and writes to ``COMPLETION`` and
+       to the pending bit leave its entry held. Then ``irq`` for each cause alone, both together
+       and neither, with each edge that an access makes checked to come exactly two cycles after
+       its setup phase, the enables written while a cause is pending, the write-one-to-clear with
+       ``apb_pstrb[0]`` low and high, and the completion cause over two entries and their pops
+   * - ``abort_moments``
+     - An abort in the same write as a push to an idle block (the job completes done), while the
+       head job waits for a completion entry (ignored, ``STATUS`` unchanged), right after a push
+       that started its job, and during the abort sequence of a read error and of a write error,
+       which keep their status
+   * - ``error_beats``
+     - A read error on the last beat of a burst and on the second beat of the last element's
+       word, a write error on the second burst of a segment and on a job's last write response,
+       each followed by a clean job
+   * - ``abort_writes_pending``
+     - A read error and a software abort while write responses take 600 cycles, with a job queued
+       behind the first and a job pushed to the idle block as soon as the second completion is
+       popped, each of which must run bit-exact. The sequencer's checker fails a group, load or
+       group command offered between a completion and the next job's start.
+   * - ``axi_long_stalls``
+     - AR, R, AW, W and B each held off for 3,000 cycles in turn, with a second job queued
+   * - ``push_edges``
+     - A line pitch one block short of 2S refused for S = 256 and S = 2,048, and accepted at the
+       edges: L = 192 with eight angles at both steering limits, W = 512, p_e of 1/64 sample,
+       R = 32,768 with the window past the record's end, S = 2,048 with a pitch of exactly 2S,
+       and the output shift at 23, and at 0 both saturated and with small unrounded sums. Element
+       pitch, angle stride and line pitch near 4 GB spread a job over 64 GB, with its last record
+       ending at 2^40 and one unit past it refused, and one line 2 GB below 2^40 with a 4 GB
+       pitch is accepted, because only L - 1 pitches count. The generator lays such records out
+       and dumps such lines one by one.
+   * - ``geom_extremes``
+     - z_0 at its largest with S = 2,048 and lines 900 samples to the side, the largest element
+       pitch, time offsets at both ends of their field so that two windows read nothing, a weight
+       table of 4,095, 0 and 1, and z_0 = 16 with the largest F-number
    * - ``refused_pushes``, ``tables_rewritten``, ``completions_unread``
      - Each push check, tables and geometry rewritten under queued jobs, and completions left
        unread with more jobs than entries
@@ -223,8 +288,8 @@ Cases
        queue and a waiting job. Each time the first access after ``rst_n`` rises writes a
        register of the next job, which is pushed right after and runs bit-exact.
    * - ``backpressure``
-     - Stalls on every channel, 200-cycle read latency and slow write responses over several bands
-       and angles
+     - Stalls on every channel, 200-cycle read latency and slow write responses over three bands
+       (the last one short) and two angles
    * - ``write_backpressure``
      - Writes so slow (90 % stalls, 400-cycle responses) that both transpose buffers fill and the
        sequencer must hold groups of the last angle until a buffer is free
@@ -254,7 +319,7 @@ cover statements are named ``c_bf_*`` and counted by ``make coverage`` like the 
      - ``small_partial_group``, ``geom_partial_group_20``
    * - ``c_bf_window_overflow``, ``c_bf_saturated``
      - A completion with the overflow flag, a nonzero saturated count
-     - ``geom_window_short``, ``small_s16``, ``error_write``
+     - ``geom_window_short``, ``small_s16``, ``small_partial_group``
    * - ``c_bf_status_read_error``, ``c_bf_status_write_error``, ``c_bf_status_aborted``,
        ``c_bf_rresp_error``, ``c_bf_bresp_error``, ``c_bf_push_refused``
      - Each error at its port and in the completion, and a refused push
@@ -273,7 +338,7 @@ cover statements are named ``c_bf_*`` and counted by ``make coverage`` like the 
      - ``completions_unread``, ``collide_push_start``, ``reset_in_flight``, ``small_one_line``
    * - ``c_bf_writes_stalled_reads_in_flight``
      - AW or W stalled while read bursts are outstanding
-     - ``backpressure``, ``write_backpressure``
+     - ``backpressure``
    * - ``c_bf_read_ends_at_top``, ``c_bf_write_ends_at_top``
      - A read or write burst that ends exactly at 2^40
      - ``address_top_records``, ``address_top_frame``

@@ -35,6 +35,7 @@ module pst_bf_seq
     input  logic       csr_unit_start,
     input  logic       csr_seq_abort,
     output logic       seq_unit_abort,
+    output logic       seq_csr_aborting,
     output logic       seq_csr_done,
     output bf_status_e seq_csr_status,
 
@@ -230,6 +231,11 @@ module pst_bf_seq
   end
 
   // Errors and abort
+  // The read and write units raise their error pulses in the cycle after the response's handshake,
+  // and a software abort arrives in the cycle after its setup phase. Requests that met at the ports
+  // therefore meet here too, and the status takes the read error, the write error and the abort in
+  // that order.
+  //
   // The job's last write response has been taken once every token is out and the sum and write
   // units are idle. The write unit counts that response from its handshake, which makes this hold
   // when an abort written in the same cycle arrives, and we ignore the abort from then on. A write
@@ -493,7 +499,9 @@ module pst_bf_seq
     end
   end
 
-  assign next_raise = next_held_q && setup_known_q && half_loaded[next_q.half]
+  // A group held when the job stopped stays held after its completion, so the raise also needs a
+  // running job. Offered then, the lanes would fetch its words into the next job's start.
+  assign next_raise = running_q && next_held_q && setup_known_q && half_loaded[next_q.half]
                    && !seq_lane_next_valid_q && !start_q && !aborting_q && !error_event;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -619,6 +627,7 @@ module pst_bf_seq
 
   // Outputs
   assign seq_unit_abort       = aborting_q;
+  assign seq_csr_aborting     = aborting_q || error_event;
   assign seq_csr_done         = seq_csr_done_q;
   assign seq_csr_status       = seq_csr_status_q;
   assign seq_seed_group_valid = seq_seed_group_valid_q;

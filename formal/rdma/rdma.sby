@@ -6,6 +6,7 @@ lines
 cover
 
 [options]
+vcd_sim on
 prove: mode prove
 prove: depth 4
 abort: mode prove
@@ -15,7 +16,7 @@ lines: depth 4
 # The last cover needs 30 cycles
 cover: mode cover
 cover: depth 32
-timeout 2100
+timeout 900
 
 [engines]
 smtbmc bitwuzla

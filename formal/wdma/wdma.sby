@@ -11,6 +11,7 @@ cover
 cover_jobs
 
 [options]
+vcd_sim on
 prove: mode prove
 prove: depth 4
 abort: mode prove
@@ -32,7 +33,8 @@ cover: mode cover
 cover: depth 50
 cover_jobs: mode cover
 cover_jobs: depth 30
-timeout 3300
+timeout 900
+take: timeout 1200
 
 [engines]
 smtbmc bitwuzla
