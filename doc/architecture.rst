@@ -205,6 +205,20 @@ entry otherwise. So ``axi_arready`` only moves the slice, and addresses still go
 while it stays high. The spare entry counts toward the eight outstanding bursts. It is dropped on
 an error or an abort, because its address was never offered.
 
+The read register of ``pst_rdma`` reaches neither the arbiter nor the burst-info queues. The stop
+flag that holds the grant, drops the spare entry and clears the line and beat queues is a flop of
+its own, loaded from ``axi_rvalid`` and ``axi_rresp`` in the cycle of the handshake. It is high from
+the cycle of the error pulse until the next start, and ``csr_unit_abort`` is ORed in after it. So a
+read error stops new addresses from the cycle of its pulse, a cycle earlier than the abort rules
+require.
+
+The length and line-last flag of each burst enter the info queue of its stream from a register, in
+the cycle after the burst loads the AR output register, so neither ``axi_arready`` nor the grant
+reaches the queue pointers. For example, a burst loaded in cycle 10 is offered in cycle 11 and its
+info is written at the end of cycle 11. Its first beat can be taken in cycle 12 at the earliest and
+is matched against the queue from the read register in cycle 13. The pending push counts toward the
+eight outstanding bursts like the spare entry, so the queue of eight never overflows.
+
 ``pst_wdma`` stops the merge, the block buffer and the address channel in the cycle after a write
 error response, from the registered error. ``axi_bvalid`` and ``axi_bresp`` then only drive the
 response counters and the error and done flops. An address loaded in the cycle of the error
