@@ -35,5 +35,8 @@ bind pst_rdma pst_rdma_checker #(
     .line_push            (line_push),
     .line_count           (line_count),
     .beat_push            (beat_push),
-    .beat_count           (beat_count)
+    .beat_count           (beat_count),
+    .r_valid_s1           (r_valid_s1),
+    .r_stream_s1          (r_stream_s1),
+    .info_valid           (info_valid)
 );

@@ -40,7 +40,10 @@ module pst_rdma_checker #(
     input logic                 [                    1:0] line_push,
     input logic                 [                    2:0] line_count           [2],
     input logic                                           beat_push,
-    input logic                 [                    2:0] beat_count
+    input logic                 [                    2:0] beat_count,
+    input logic                                           r_valid_s1,
+    input pst_pkg::pst_stream_e                           r_stream_s1,
+    input logic                 [                    1:0] info_valid
 );
 
   import pst_pkg::*;
@@ -195,6 +198,10 @@ module pst_rdma_checker #(
 
   assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> 32'(beat_count) < BEAT_QUEUE_DEPTH)
   else $error("pst_rdma: read beat pushed into a full buffer");
+
+  // Burst info is pushed a cycle after the address loads, and a beat must still find it
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid_s1 |-> info_valid[r_stream_s1])
+  else $error("pst_rdma: read beat of stream %0d before its burst info", r_stream_s1);
 
   // Line fills
   assert property (@(posedge clk) disable iff (!rst_n) rdma_band_fill_valid
