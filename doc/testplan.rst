@@ -213,6 +213,12 @@ figure rather than an event, the check script's figure stands in for the cover p
        overtake older reference bursts. The memory fails the run when no burst overtook one.
      - ``reads_reordered_ids``
      - The memory's count of overtaking bursts
+   * - Shortest read latency
+     - Every read burst answered one cycle after its address is taken, with no stalls, so each
+       burst's first beat reaches the read manager as soon as the memory can give it, right behind
+       the burst's registered entry in its queue
+     - ``reads_latency_min``
+     - none
    * - Long stalls
      - Each channel held for 300 cycles every 2,500 cycles against a waiting address, inside a
        read or write burst, or against a due response. The memory fails the run when a channel's
