@@ -218,8 +218,8 @@ $(BUILD)/verilator/top/model.status: $(BUILD)/filelists/top.f $(TB_DEPS)
 
 # The coverage builds of the top and of the tracker's units have functions so large that at the
 # default -Os they took longer than the plain builds several times over (the norm and peak unit
-# test's model 1,294 s in a two-core CI run), so they are split into small functions and compiled at -O1, their
-# run-once code at -O0, as the beamformer's models are
+# test's model 1,294 s in a two-core CI run), so they are split into small functions and compiled
+# at -O1, their run-once code at -O0, as the beamformer's models are
 VL_TOP_COVERAGE_FLAGS := $(VL_COVERAGE_FLAGS) --output-split-cfuncs 800
 VL_TOP_COVERAGE_MAKE := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
