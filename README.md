@@ -52,8 +52,9 @@ other sizes left full, which the case generator and checker are told with `--siz
 measures a figure of the full design, such as the throughput and accuracy cases, carries
 `"size": "full"` in its file and runs on 128 elements in Verilator only, on one model built for run
 time that all of them share. The tracker's `throughput_full` also runs in Verilator alone on a
-model of its own. These models and their cases start first, because they take longest. The test
-plans say which tests run in both simulators and why.
+model of its own. These models start first, because their cases take longest, and `make ci-times`
+builds them before anything else so that their cases start first too. The test plans say which
+tests run in both simulators and why.
 
 The Verilator runs of `make test` use the coverage build of each model and leave their coverage
 data, which `make coverage` merges, so under `make test coverage` no test runs twice
@@ -83,7 +84,33 @@ to date by `python3 scripts/mutants.py refind` (`--block bf` for the beamformer)
 row to the one line that holds its text, and fails for a text that has gone or that its file holds
 more than once. `make mutants-draw` adds rows and keeps half of the table in control logic.
 
-@@CI
+Clean clones of main ran `bash .ci/run` with an empty home and `CI=true` on this eight-core
+machine. The two-core run was held to two cores by `taskset -c 0,1` (so `nproc` gave 2), on the
+commit before the last RTL changes (the beamformer's error and abort fixes, the tracker's last
+timing changes) and one reduced case, while other work ran on the other six cores. It passed in 60
+minutes (3,610 s for all targets), with 7,144 s of CPU time. The eight-core run, on this commit,
+passed in 21 minutes (1,236 s for all targets), with 8,853 s of CPU time, the reduced top's
+equivalence check running beside it for its first minute. The aims are 30 minutes on eight cores
+and 90 minutes on two. An earlier two-core run stopped making progress after 64 minutes, when the
+two mutant tables each held one of make's two job slots and each waited for a token that the other
+held. A mutant run now waits for its own slot and a job server token at once.
+
+| Target | Done after, two cores | Done after, eight cores | Measured by |
+|---|---|---|---|
+| `make mutants` | 3,104 s | 898 s | `.ci/run` |
+| `make bf-mutants` | 3,103 s | 896 s | `.ci/run` |
+| `make formal` | 3,229 s | 898 s | `.ci/run` |
+| `make lint` | 3,105 s | 902 s | `.ci/run` |
+| `make elab` | 3,105 s | 897 s | `.ci/run` |
+| `make test` | 3,608 s | 1,232 s | `.ci/run` |
+| `make coverage` | 3,610 s | 1,235 s | `.ci/run` |
+
+Under one job server a target's done time says when its last job ended, not how long its own jobs
+took, because the jobs of every target share the slots. The longest single jobs of the two-core run
+were the beamformer's `throughput` (811 s), the tracker's `throughput_full` (480 s),
+`full_eight_angles` (319 s) and the builds of the tracker's model for run time (353 s) and of its
+top with coverage (347 s). On eight cores the beamformer's `throughput` case (982 s) was the
+longest job, and every target but test and coverage was done after 902 s.
 
 The CPU times below were measured with `/usr/bin/time` on the same shared eight-core machine,
 whose load stood between 5 and 20, so they are upper bounds.
@@ -95,6 +122,7 @@ whose load stood between 5 and 20, so they are upper bounds.
 | Full-size cases `full_eight_angles`, `full_one_angle`, `accuracy_targets` and `geom_far_lateral` on it | 662, 88, 24 and 10 s (flat at -O1: 1,593, 287, 96 and 38 s) | `make test` |
 | Tracker model for run time, and `throughput_full` on it | 797 s and 933 s | `make test` |
 | Tracker top model with coverage, split and at -O1 | 457 s (the plain build at -Os took 583 s) | `make test` |
+| Tracker unit models with coverage, split and at -O1: norm and peak, corr with its test | 158 s and 152 s (at -Os: 1,755 s and 210 s) | `make test` |
 | Beamformer model, 16 elements, with coverage | 252 s (plain: 214 s) | `make test` |
 | One reduced beamformer case in Verilator with coverage, and plain | 1.9 and 1.2 s (`small_one_angle`) | `make test` |
 | Beamformer mutant table, 30 rows, the simulator | 622 s (each row running all its tests: 1,260 s) | `make bf-mutants` |
@@ -124,28 +152,33 @@ versions are in `tools/README.rst`.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Cycles per full frame pair, four jobs, 200-cycle read latency, 25 % stalls | 742,954 | at most 821,000 | `make test` (case `throughput_full`) |
+| Cycles per full frame pair, four jobs, 200-cycle read latency, 25 % stalls | 742,887 | at most 821,000 | `make test` (case `throughput_full`) |
 | Array utilization from the cycle count | 99.2 % | at least 90 % | `make test` (case `throughput_full`) |
 | Largest peak NCC error against double precision | 1 LSB of Q1.15 | at most 2 LSB | `make test` (cases `accuracy`, `speckle_shifts`) |
 | Largest displacement error against a double-precision fit, peak NCC at least 0.3 | 0.00057 sample | at most 1/256 sample | `make test` (case `accuracy`) |
 | RMS axial error on speckle, shifts from -3 to +3 samples | 0.021 sample | at most 0.05 sample | `make test` (case `speckle_shifts`) |
-| Record latency from dispatch and dispatch gap, every point of every top-level case | largest 313 and 156 cycles | at most 1,024 and 4,096 cycles | `make test` |
-| Worst negative slack at the slow corner, 575 MHz, full size | -4.3 ps (total -4.3 ps), one endpoint in the peak unit's fit | 0 | `make synth` |
-| Worst slack from an input port and to an output port, full size | +68.8 ps (`apb_paddr`) and +879.1 ps (`axi_wstrb`) | 0 or more | `make synth` |
-| Worst slack by synthesis's estimate of the layout, full size | +3 ps | 0 or more | `make synth` |
-| Cells and area of the full-size design | 1,052,096 cells, 180,088 um2 | | `make synth` |
+| Record latency from dispatch and dispatch gap, every point of every top-level case | largest 315 and 156 cycles | at most 1,024 and 4,096 cycles | `make test` |
+| Worst negative slack at the slow corner, 575 MHz, full size | 0 (total 0), worst endpoint +58.5 ps | 0 | `make synth` |
+| Worst slack from an input port and to an output port, full size | +58.5 ps (`apb_paddr`) and +876.2 ps (`axi_wstrb`) | 0 or more | `make synth` |
+| Worst slack by synthesis's estimate of the layout, full size | +34 ps | 0 or more | `make synth` |
+| Cells and area of the full-size design | 1,140,656 cells, 191,431 um2 | | `make synth` |
 | Inferred memory over 4,096 bits outside the RAM wrapper | none | none | `make synth` |
-| Setup and hold slack at WC and BC, reduced top, 575 MHz | setup 128.0 and 677.0 ps, hold 39.5 and 12.6 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
-| Setup and hold slack at WC and BC, `pst_norm` and `pst_peak` alone, full size | setup at least 325.5 ps, hold at least 11.2 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
+| Setup and hold slack at WC and BC, reduced top, 575 MHz | setup 248.4 and 732.0 ps, hold 44.2 and 13.3 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
+| Setup and hold slack at WC and BC, `pst_norm` and `pst_peak` alone, full size | setup at least 454.9 ps, hold at least 13.8 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
 | Routed and synthesized netlists proved equal to the RTL | reduced top (both), `pst_norm`, `pst_peak` | proved | `make pnr` (`pnr-equivalence`) |
 | Bit-exact case and reset from X on the reduced top's netlists | pass, synthesized and routed | pass | `make pnr` (`pnr-gate`) |
-| RTL line and branch coverage, with the exclusions of `dv/coverage_waivers.txt` | lines 3,216 of 3,234 (99.4 %), branches 6,660 of 6,721 (99.1 %), 57 cover points all hit | at least 90 % | `make coverage` |
+| RTL line and branch coverage, with the exclusions of `dv/coverage_waivers.txt` | lines 3,383 of 3,401 (99.5 %), branches 6,893 of 6,971 (98.9 %), 66 cover points, 64 hit and 2 excluded | at least 90 % | `make coverage` |
 | Mutants, 30 drawn lines across the units | 29 killed, 1 proved equivalent by eqy (m23), none waived | every one killed or proved equivalent, at most 2 waived | `make mutants` |
 | Proofs at reduced sizes | band safety and progress by induction, array operand routing, PE stage enables, accumulation, drain and latencies unbounded for every sample value, read manager and write manager safety by induction, write manager job and take bounds, norm control latency and peak ready and record bounds | pass | `make formal` |
 
-Every row was measured on this RTL, with the band's read slot decoded a cycle ahead, the window
-statistics' squares from registered partial products and the NCC lanes' table read and Newton
-product in two stages each.
+Every row was measured on this RTL. Its last timing changes split the fit's D and F adds into
+halves, round the peak NCC when the point is handed to the fit, reduce the NCC lanes' wide
+products in two trees with a stage between them (26-cycle lanes), keep the window statistics'
+running prefix in carry-save form, and give the read manager's stop flag and burst-info push flops
+of their own. The twenty worst endpoints of `make synth` are all `apb_paddr[4]` to the staged job
+register (`u_csr.staged_job_q[76]` to `[95]`) at +58.5 ps, so every register-to-register path has
+more. `pst_norm` and `pst_peak` were laid out on this RTL before the read manager's change, which
+neither of them contains.
 
 ## Layout
 
@@ -157,49 +190,45 @@ three close at both corners. The figures below come from `build/pnr/<design>/fig
 
 | Design | Setup slack WC, BC (ps) | Hold slack WC, BC (ps) | Cells | Cell area (um2) | Die area (um2) | DRC violations | Unrouted nets |
 |---|---|---|---|---|---|---|---|
-| Reduced `pst_top` | 128.0, 677.0 | 39.5, 12.6 | 316,271 and 10 RAM macros | 57,800.1 | 125,731.2 | 0 | 0 |
-| `pst_norm` | 440.7, 955.7 | 62.3, 19.2 | 112,375 | 14,893.2 | 31,886.5 | 0 | 0 |
-| `pst_peak` | 325.5, 998.8 | 56.5, 11.2 | 5,885 and 4 RAM macros | 1,038.9 | 2,240.9 | 0 | 0 |
+| Reduced `pst_top` | 248.4, 732.0 | 44.2, 13.3 | 350,573 and 10 RAM macros | 62,381.9 | 136,228.2 | 0 | 0 |
+| `pst_norm` | 454.9, 949.6 | 61.2, 14.3 | 127,397 | 16,781.5 | 36,125.5 | 0 | 0 |
+| `pst_peak` | 711.9, 1,089.4 | 51.1, 13.8 | 5,706 and 4 RAM macros | 1,023.1 | 2,229.4 | 0 | 0 |
 
 `make pnr-equivalence` proves each routed netlist, and the reduced top's netlist from synthesis,
 equal to the RTL at the same size, with the RAM macros compared at their pins and the check
 against added pulses on clocks and clears left on. The reduced top is proved whole, in one run
-each for the synthesized and the routed netlist (701 s and 962 s, at a peak near 10 GB). The ASAP7 flops store the complement of their D input, so the netlist's reset synchronizer
-holds the inverse of the RTL's, and the checker would not take its last flop as the source of the
-clears. The reference therefore reads `dv/equivalence/pst_reset_sync.sv`, the same synchronizer
-with its chain inverted, and a run of its own proves that copy equal to `rtl/pst_reset_sync.sv`
-register by register. `make pnr-gate` runs the case `dv/gate/reduced_small.json` on the reduced
-top's RTL and on both of its netlists, and the reset check from X on each netlist. The tools
-behind these steps are described in `tools/README.rst`.
+each for the synthesized and the routed netlist (380 s and 405 s on this RTL, and an earlier run
+peaked near 10 GB). The ASAP7 flops store the complement of their D input, so the netlist's reset
+synchronizer holds the inverse of the RTL's, and the checker would not take its last flop as the
+source of the clears. The reference therefore reads `dv/equivalence/pst_reset_sync.sv`, the same
+synchronizer with its chain inverted, and a run of its own proves that copy equal to
+`rtl/pst_reset_sync.sv` register by register. `make pnr-gate` runs the case
+`dv/gate/reduced_small.json` on the reduced top's RTL and on both of its netlists, and the reset
+check from X on each netlist. The tools behind these steps are described in `tools/README.rst`.
 
 ## Release
 
-Release 1.0 of the tracker is not made. After two rounds of pipelining aimed at the full-size
-timing (the argmax's split compares, then the band's read slot, the window statistics' squares and
-the NCC lanes), `make synth` still reports one endpoint 4.3 ps short of the clock at the slow corner
-(first item below), so the timing sign-off at 575 MHz is not met. `make pnr` passes on this RTL,
-with every layout closed at both corners, every netlist proved equal to its RTL and the gate-level
-checks passed. The known issues hold no data corruption, no hang and no missing feature.
+This is release 1.0 of the tracker. `make synth` meets 575 MHz at the slow corner at the full size
+with no negative slack (worst endpoint +58.5 ps), `make pnr` closes every layout at both corners
+and proves every netlist equal to its RTL on this RTL, the gate-level checks pass, and `.ci/run`
+passes on a clean clone with an empty home. The known issues below hold no data corruption, no hang
+and no missing feature.
 
 ## Known issues
 
 Each line gives the issue and its reason. Tests that fail but stay in the suite are listed in
 `dv/known_issues.txt`.
 
-- Timing at 575 MHz is not met in `make synth` at the full size, by 4.3 ps (total 4.3 ps), at one
-  endpoint: the peak unit's fit, `u_fit.rise_q[0]` to `curvature_q[22]` of array 1, where the
-  curvature sum is a ripple of full adders in one stage. This is the best figure of two attempts,
-  and the miss stands. The next nine endpoints have +28.7 to +45.4 ps: the NCC lanes' energy
-  product (`energy_norm_mantissa_s5` to `energy_row_s6`, and `u_energy.sum_s1` to
-  `energy_row_s2`, both arrays), the fit's output record (`fit_center_q` to `out_record_q`, +38.5
-  ps) and slope (`fall_q` to `slope_q`, +44.8 ps), and the window statistics' prefix sum
-  (`seg_word_q` to `prefix_sum_q`, +45.4 ps). About twenty endpoints lie under +100 ps, so the
-  result still depends on the run: synthesis meets the clock by its own estimate of the layout (+3
-  ps here) and results have moved by up to 200 ps between runs of nearly the same RTL. Each of these
-  paths wants one more register stage or a split carry, which has not been done. The worst input
-  port, `apb_paddr`, has +68.8 ps. No timing exception is used apart from the reset paths.
-- The NCC lanes' two added stages make one drain loop of an array (lanes, peak unit and their
-  handshake) 122 cycles against 120 per point, as the interface specification states.
+- The worst paths of `make synth` are the staged job register's writes from `apb_paddr` (+58.5 ps),
+  which cannot take a register without a wait state that the specification does not allow. The
+  twenty worst endpoints all lie there, so no register-to-register path has less, but the report
+  lists no more than twenty, and how close the next paths are to the clock is not known from it.
+  Synthesis has moved results by up to 200 ps between runs of nearly the same RTL: two runs of
+  nearly this RTL without the read manager's last change read -64.8 ps and +7.6 ps at its
+  burst-info push, which now starts from flops of its own. No timing exception is used apart from
+  the reset paths.
+- The NCC lanes' four added stages make one drain loop of an array (lanes, peak unit and their
+  handshake) 124 cycles against 120 per point, as the interface specification states.
 - The array sum proofs leave the multiplier's arithmetic out, because every PE's product register
   is a free value in them. The corr unit test runs a free-running PE through all 2^24 operand
   pairs, and a proof ties the array's gated PEs to that PE. A direct proof of the 12 by 12
@@ -228,6 +257,19 @@ Each line gives the issue and its reason. Tests that fail but stay in the suite 
   that follows the reset, and the driver then allows it the wait states of that read. The
   specification gives no wait states for an access set up during reset, so this is the testbench's
   own rule.
+- The interface specification states the record latency bound (1,024 cycles) and the dispatch
+  gap bound (4,096 cycles) in terms of the read and write response times only. Nothing limits how
+  long the AR, AW or W channel is held off, and the latency checker does not excuse such stalls,
+  so a very long address or write data stall would break the bound as written. With each channel
+  held for 300 cycles in every 2,500 (`stalls_long`) the bounds still hold with a wide margin.
+- The specification does not say whether an access set up while reset is still asserted takes
+  effect. The design applies such a write, and `queue_full_restage` checks that it does.
+- `make coverage` checks that each cover point is hit by some test, not by the cases that the test
+  plan names for it. `err_awready_low` would pass even if its read error never met a stalled write
+  address, which only its cover point shows.
+- The near-flat peak of the design review's first finding is reproduced by the norm and peak unit
+  test only, not by a top-level case. The window statistics unit has no proof and is checked in
+  simulation only.
 - Array utilization is derived from the cycle count of the throughput case. The arrays' busy
   cycles are not visible at the ports and are not counted.
 - Only the reduced top is laid out. At the full size `pst_norm` and `pst_peak` are laid out alone,
@@ -292,27 +334,31 @@ full size outside CI, `make pnr` lays out its units, and `make bf-mutants` runs 
 | Output words equal to the model, every case that completes | all | all | `make test` |
 | Point target envelope peak against its position | within 0.53 line and 0.5 sample | within 1 line and 1 sample | `make test` (cases `full_one_angle`, `accuracy_targets`) |
 | RMS difference from the double-precision delay-and-sum | 0.048 % and 0.063 % of the frame's peak | at most 1 % | `make test` (cases `full_one_angle`, `accuracy_targets`) |
-| Worst negative slack at the slow corner, 575 MHz, full size, the top with the lanes as timing models | -242.2 ps (total -62.6 ns), in the sequencer's window start, the seed unit and the read manager | 0 | `make bf-synth` |
+| Worst negative slack at the slow corner, 575 MHz, full size, the top with the lanes as timing models | -232.7 ps (total -15.1 ns), in the seed unit's aperture and offset squares and the sequencer's transmit setup | 0 | `make bf-synth` |
 | Worst slack of the lane alone at the slow corner, full size | +19.8 ps (total 0) | 0 or more | `make bf-synth` |
-| Worst slack by synthesis's estimate of the layout, the top and the lane | +7 ps and +99 ps | 0 or more | `make bf-synth` |
-| Worst slack of the top with the lane models in OpenSTA (pin loads, no wires) | +127.9 ps | 0 or more | `make bf-synth` |
-| Cells and area of the full-size design, 128 lanes and the rest | 5,832,252 cells, 917,453 um2 (lane 44,199 cells, 5,620 um2; the rest 174,780 cells, 198,055 um2 with the RAM macros) | | `make bf-synth` |
-| Peak memory and wall time of the full-size synthesis, three threads | 1.4 GB, 11 min 18 s | at most 12 GB | `make bf-synth` |
+| Worst slack by synthesis's estimate of the layout, the top and the lane | +24 ps and +99 ps | 0 or more | `make bf-synth` |
+| Worst slack of the top with the lane models in OpenSTA (pin loads, no wires) | +138.7 ps | 0 or more | `make bf-synth` |
+| Cells and area of the full-size design, 128 lanes and the rest | 5,832,386 cells, 917,473 um2 (lane 44,199 cells, 5,620 um2; the rest 174,914 cells, 198,075 um2 with the RAM macros) | | `make bf-synth` |
+| Peak memory and wall time of the full-size synthesis, three threads | 1.4 GB, 11 min 18 s (a later run, with the lane answered from synthesis's own cache, 4 min 41 s) | at most 12 GB | `make bf-synth` |
 | Inferred memory over 4,096 bits outside the RAM wrapper | none | none | `make bf-synth` |
-| Setup and hold slack at WC and BC, every unit alone at full size | setup at least 67.0 ps, hold at least 12.1 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
+| Setup and hold slack at WC and BC, every unit alone at full size | setup at least 55.6 ps (`pst_bf_wdma`), hold at least 12.1 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
 | Routed unit netlists and the reduced top's netlist proved equal to the RTL | all nine | proved | `make pnr` (`bf-pnr-equivalence`) |
 | Bit-exact case and reset from X on the reduced top's netlist | pass | pass | `make pnr` (`bf-pnr-gate`) |
-| RTL line and branch coverage on the 16-element build | lines 2,182 of 2,226 (98.0 %), branches 3,410 of 3,483 (97.9 %), 38 cover points all hit | at least 90 % | `make coverage` |
+| RTL line and branch coverage on the 16-element build | lines 2,189 of 2,226 (98.3 %), branches 2,108 of 2,148 (98.1 %), 38 cover points all hit | at least 90 % | `make coverage` |
 | Mutants, 30 drawn lines across the units | 27 killed, 1 proved equivalent by eqy (b01), 2 waived (b02, b19) | every one killed or proved equivalent, at most 2 waived | `make bf-mutants` |
 | Proofs at the small size | write order and once per segment over two groups and two bands with aborts and errors, completion queue never written full and nothing lost, read bursts paired and at most 16 outstanding with no address after an error, compound sums and read after write in the accumulator, walk equal to the rounded root (full width), push range check, half ownership with the token cadence and refill time, the lane's token-to-product latency, the sum unit's product-to-write latency and the seed unit's delivery window | pass | `make formal` |
 
-Every row was measured on this RTL. Of the layout, equivalence and gate-level rows, the lane's
-layout (+329.2 and +870.1 ps setup, +20.1 and +18.0 ps hold at WC and BC, 46,537 cells, 0 DRC, 0
-unrouted), the equivalence of its routed netlist and of the reduced top's synthesized netlist, and
-the reduced top's case and reset from X were run again after the lane's element index became a
-port, and the other units, whose RTL did not change, were not. The synthesis
-rows come from one run of `make bf-synth`, which synthesizes the lane once and then the rest of
-the top with the 128 lanes as instances of the lane's timing model. Its method was checked on the
+The synthesis rows come from one run of `make bf-synth` on this RTL, which synthesizes the lane once
+and then the rest of the top with the 128 lanes as instances of the lane's timing model. The
+layout rows of the units whose RTL changed last (`pst_bf_csr`, `pst_bf_seq`, `pst_bf_rdma` and
+`pst_bf_wdma`: setup +195.7, +134.0, +226.7 and +55.6 ps at WC, hold at least +12.7 ps, 0 DRC, 0
+unrouted), the equivalence of their routed netlists and of the reduced top's synthesized netlist,
+and the reduced top's case and reset from X were run again on this RTL. The lane's layout (+329.2
+and +870.1 ps setup, +20.1 and +18.0 ps hold at WC and BC, 46,537 cells) was run after its element
+index became a port, and the channel buffer, seed and sum units, whose RTL has not changed since,
+were not run again. A run of `make -k -j3 bf-pnr` stopped each layout at the floorplan with a
+missing rule for the flow's own constraint file, and the same target run serially passed, so the
+layout targets are run without `-j` and `-k`. The method of `make bf-synth` was checked on the
 16-element build, where a flat run fits:
 
 | 16 elements, slow corner | Flat | Lane models | Lane alone |
@@ -329,30 +375,32 @@ distribution registers (`make bf-synth-check` runs both).
 ### Release
 
 Release 1.0 of the beamformer is not made, because its timing sign-off at 575 MHz is not met:
-`make bf-synth` reports -242.2 ps at the slow corner in the rest of the top (first item below).
+`make bf-synth` reports -232.7 ps at the slow corner in the rest of the top (first item below).
 The lane closes alone, every unit closes in layout at full size, and every proof, case, cover
 point and mutant passes. The known issues hold no data corruption, no hang and no missing feature.
 
 ### Known issues
 
-- Timing at 575 MHz is not met in `make bf-synth`: the rest of the top has -242.2 ps worst slack and
-  -62.6 ns in total, with the lanes timed by their model. The ten worst endpoints are the
-  sequencer window start's products of the lateral position and the sine (`sin_q` to
-  `first_high_q` and `last_high_q`, -242.2 to -216.8 ps), the seed unit's aperture and line sines
-  (`fnum_g1` to `aperture_s25`, -224.5 ps, and `line_pos_g2` to `line_sin_part_g3`, -214.9 ps) and
-  the read manager's next element (`issue_ptr_q` to `issue_next_element_q`, -209.9 and -204.1 ps).
-  The input port `apb_paddr` has -108.3 ps. OpenSTA times the same netlist at +127.9 ps, because it
-  sees pin loads only, but synthesis's timing is the figure of record. Two rounds of pipelining of
-  these paths (registered partial products, carry-save rows with split final adds, a
-  precomputed read address) were synthesized outside this RTL: the first reached -165.0 ps (total
-  -10.9 ns), the second -206.4 ps (total -6.1 ns, 61 failing endpoints, all in one carry-save chain
-  of the window start). Neither closed, and the second made the push range proof undecided and
-  removed the lines of eight mutants, so neither is in this RTL. Synthesis builds each path only as
-  fast as its own layout estimate asks and then falls 100 to 250 ps behind its timing of record on
-  wide multiplies and carries, so each such stage must be short by construction. The APB read path
-  from `apb_paddr` cannot take a register without a wait state that the specification does not
-  allow. The lane closes only when synthesized for 0.95 of the period (`BF_LANE_AIM`), and its
-  worst paths, the weight unit's operand select and the walk's loop update, have +19.8 to +38.6 ps.
+- Timing at 575 MHz is not met in `make bf-synth`: the rest of the top has -232.7 ps worst slack and
+  -15.1 ns in total, with the lanes timed by their model. The ten worst endpoints are the seed
+  unit's aperture products (`fnum_g1` to `aperture_s25`, -232.7 to -129.2 ps), its offset squares
+  (`offset_line_s2` to `cross_s1`, -163.0 to -122.0 ps) and the sequencer's transmit setup
+  (`setup_q` to `tx_second_q`, -126.3 and -123.1 ps). The input port `apb_paddr` has -82.7 ps. The
+  RTL before the error and abort fixes of the sequencer, the registers and the read and write
+  managers read -242.2 ps (total -62.6 ns) with the window start's products worst, so the ranking
+  of these paths moves from run to run while each stays 100 to 250 ps short. OpenSTA times the
+  same netlist at +138.7 ps, because it sees pin loads only, but synthesis's timing is the figure
+  of record. Two rounds of pipelining of these paths
+  (registered partial products, carry-save rows with split final adds, a precomputed read address)
+  were synthesized outside this RTL: the first reached -165.0 ps (total -10.9 ns), the second
+  -206.4 ps (total -6.1 ns, 61 failing endpoints, all in one carry-save chain of the window start).
+  Neither closed, and the second made the push range proof undecided and removed the lines of eight
+  mutants, so neither is in this RTL. Synthesis builds each path only as fast as its own layout
+  estimate asks and then falls 100 to 250 ps behind its timing of record on wide multiplies and
+  carries, so each such stage must be short by construction. The APB read path from `apb_paddr`
+  cannot take a register without a wait state that the specification does not allow. The lane
+  closes only when synthesized for 0.95 of the period (`BF_LANE_AIM`), and its worst paths, the
+  weight unit's operand select and the walk's loop update, have +19.8 to +38.6 ps.
 - The walk is large. Its three residual forms with their own rises take about twice the adders of
   the compare form, and the lane grew from 23,300 to about 46,000 cells. No area budget has been set
   against it.
@@ -380,3 +428,15 @@ point and mutant passes. The known issues hold no data corruption, no hang and n
   wire load inside, so the top's checks at the lane boundary are a little optimistic, and before
   layout some lane inputs arrive later than the lane's constraints assume (`csr_unit_start` at
   1,100.9 ps against 200 ps), which the top's own timing still checks through the model.
+- The traffic check of the cases that list it splits the addresses into jobs at the completions
+  that a probe of the sequencer counts, so it is not a check of the ports alone.
+- The saturation of the completion counts at 2^24 - 1 is not reached by any case, because on the
+  16-element build it takes over 262,000 token cycles. A channel pitch of 0 (records shared between
+  elements), which the specification allows, is not tested.
+- For a software abort the units stop two cycles after the abort's setup phase. `STATUS.aborting`
+  is set from the cycle after it, as specified, by a signal of the sequencer's own.
+- The half-ownership proof checks that no group descriptor or group command of a stopped job is
+  offered after its completion. That no load of a stopped job is offered then is checked in
+  simulation only, by the sequencer's checker.
+- The mutant rows b04 and b08 hold a text that their file holds twice, so `mutants.py refind` cannot
+  move them, and their lines were set by hand.
