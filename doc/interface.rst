@@ -242,9 +242,12 @@ its reset value in the register table, abandons the running job and drops every 
 transfer. AXI cannot cancel a transfer, so the AXI subordinates must be reset together with the
 block.
 
-An APB access may start in the first cycle after ``rst_n`` rises. It sees ``apb_pready`` low
-until the synchronized release and then completes normally, so an access that starts in that cycle
-completes in its third access cycle. Any later access completes without wait states.
+An APB access whose setup phase comes while the synchronized reset is still asserted is taken at
+the end of the first cycle after the release, as if its setup phase had come then, and a read
+returns the values of that cycle. An access set up in the cycle that ends with the first rising
+edge of ``clk`` after ``rst_n`` rises therefore completes in its third access cycle, one set up in
+the next cycle (which ends with the release) completes in its second, and any later access has no
+wait state.
 
 Registers
 ---------
@@ -367,8 +370,13 @@ written in the read-write registers, and ``apb_pstrb[0]`` gates the write-one-to
      - 2:0 enables of the ``IRQ_STATUS`` causes
 
 The job status codes are 0 (done), 1 (read error) and 2 (write error). ``STATUS.busy`` is high
-from the cycle a job starts until its completion is posted, and ``STATUS.aborting`` from the cycle
-after its first error until then. ``STATUS.active_tag`` holds the tag of the running or last job.
+while a job is active (see Jobs). ``STATUS.aborting`` is high from the second cycle after the
+handshake of the job's first error response through the cycle in which its completion is posted.
+``STATUS.active_tag`` holds the tag of the running or last job.
+
+``RECORDS`` counts the records of a write response with OKAY from the second cycle after its
+handshake. It returns to zero in the second cycle after the job's start pulse, so a read set up in
+the cycle of the start pulse or the next one returns the count of the last job.
 
 ``IRQ_STATUS.completion_pending`` is high while the completion queue holds at least one entry,
 so it falls in the cycle after the pop of the last entry. ``irq`` is registered and equals the OR
@@ -391,12 +399,14 @@ A refused push completes with ``apb_pslverr`` high, leaves the queue unchanged a
 ``IRQ_STATUS.push_refused``. An accepted push copies the staging registers into the tail of the
 queue.
 
-The sequencer starts the head job when no job is active, the queue is not empty and the
-completion queue holds fewer than 8 entries. The start pulse (``csr_unit_start``) comes in the cycle after the start condition holds, and
-the job is counted in ``LEVELS`` until the end of that cycle. Jobs
-run one at a time. A job ends when its last record has been written and its last write response
-has returned, or, after an error, when the abort sequence below has finished. Its tag and status
-then enter the completion queue, and the next job can start in the following cycle.
+A job is active, and ``STATUS.busy`` high, from its start pulse (``csr_unit_start``) through the
+cycle in which its completion is posted. The sequencer starts the head job when no job is active,
+the queue is not empty and the completion queue holds fewer than 8 entries. The start pulse comes
+in the cycle after the start condition holds, and the job is counted in ``LEVELS`` until the end of
+that cycle. Jobs run one at a time. A job ends when its last record has been written and its last
+write response has returned, or, after an error, when the abort sequence below has finished. Its
+tag and status then enter the completion queue. The next start condition holds at the earliest in
+the cycle after the posting, and its start pulse comes one cycle later.
 
 A read of ``COMPLETION`` returns the head entry with bit 31 set and removes it. A read of an
 empty completion queue returns zero and changes nothing.
@@ -592,12 +602,13 @@ Reads fetch whole lines. A line of S samples is 2S bytes, split into bursts of 2
 offsets 0, 256 and so on from the line start, the last of which may be shorter. Each burst uses
 INCR with 16-byte beats. The reference stream uses ID 0 and the search stream ID 1, and at most 8
 read bursts are outstanding in total. Read data must return in order within an ID and may
-interleave between IDs. ``axi_rready`` is a flop. It is low only in the cycle after one in which
-the read beat buffer (four beats) and the read register together held three beats or more, and
-the buffer fills that far only after the band has held off a fill of the job. From the cycle after
-an ``rdma_csr_error`` pulse or the first cycle of ``csr_unit_abort``, ``axi_rready`` stays high
-until the next job starts, but in the cycle of the error pulse itself it can still be low. Every line of
-the job inside the frame is read once per stream, and lines outside the frame are never read.
+interleave between IDs. ``axi_rready`` is a flop. It is low in reset and in the first cycle after
+the synchronized release, and after that only in the cycle after one in which the read beat buffer
+(four beats) and the read register together held three beats or more. The buffer fills that far
+only after the band has held off a fill of the job. From the second cycle after the handshake of a
+read error response, and from the third cycle after the handshake of a write error response,
+``axi_rready`` stays high until the next job starts. Every line of the job inside the frame is read
+once per stream, and lines outside the frame are never read.
 
 Writes carry two records per beat, record r in bits 64 × (r mod 2) + 63 down to 64 × (r mod 2).
 A burst covers the records of one aligned 256-byte block (32 records, 16 beats), and the last
@@ -725,11 +736,11 @@ captures a point KERNEL_SAMPLES + 3 cycles after the beat that starts its last l
 proof size), which gives C = H × B + KERNEL_SAMPLES + 3 = 147 cycles at full size. R at full size
 was proved as 104 cycles before the fit and the divider gained pipeline stages for timing, and that
 proof no longer finishes, so the full-size sum is not proved. The top-level tests check the whole
-bound on every point. A loop of N + P + 2 cycles longer than the 120 cycles of a point does not
-break the record bound, because the drain buffer then holds the next dispatch back, but it lowers
-the throughput. With N = 26 and P = 96 the loop is 124 cycles, four more than a point, because the
-lanes gained four stages for timing (the table read, the Newton product, the energies and the
-energy product).
+bound on every point. A loop of N + P + 2 cycles longer than the 120 cycles of a point would not
+break the record bound, because the drain buffer then holds the next dispatch back. With N = 26 and
+P = 96 the loop's bound is 124 cycles. In steady state the peak unit is ready again 65 cycles after
+a point's first beat, so the loop takes 93 cycles and the two arrays keep their rate of a point
+every 60 cycles.
 
 At the reduced size (a 2 by 3 array, a 3 by 2 kernel and B = 8) the proofs use L = 15, P = 100 and R
 = 160, and the band dispatches the next point within 100 cycles of the previous one when its line
@@ -1042,13 +1053,14 @@ point (84 of 120 at full size).
      - Record taken
 
 The norm lanes have a fixed latency of 26 cycles (``NORM_LATENCY``) and never stall.
-``norm_corr_ready`` is ``peak_norm_ready`` masked while a point is inside the lanes. The peak unit
-raises ``peak_norm_ready`` again at most 96 cycles after the first beat of a point reached it, not
-counting cycles in which ``peak_wdma_valid`` is high and ``wdma_peak_ready`` low.
-``norm_corr_ready`` may follow ``peak_norm_ready`` one cycle late, and the next drain starts in the
-cycle after that, so the loop from one drain start to the next takes at most 26 + 96 + 1 + 1 = 124
-cycles, four more than the 120 cycles of a point. Lanes whose valid bit is low carry no defined lane
-value or Es-zero flag.
+``norm_corr_ready`` is ``peak_norm_ready`` masked while a point is inside the lanes. In steady
+state the peak unit raises ``peak_norm_ready`` again 65 cycles after the first beat of a point
+reached it, and its bound is 96 cycles, not counting cycles in which ``peak_wdma_valid`` is high and
+``wdma_peak_ready`` low. ``norm_corr_ready`` may follow ``peak_norm_ready`` one cycle late, and the
+next drain starts in the cycle after that. The loop from one drain start to the next therefore
+takes 26 + 65 + 2 = 93 cycles in steady state, well inside the 120 cycles of a point, and at most
+26 + 96 + 2 = 124 cycles. The norm and peak unit test (``unit/normpeak`` in ``make test``) prints
+both steady-state figures. Lanes whose valid bit is low carry no defined lane value or Es-zero flag.
 
 Reduced sizes
 -------------
