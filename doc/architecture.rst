@@ -134,8 +134,9 @@ once for each lane, so a bit of it drives the rows of one lane only. The table i
 stages (every group's entry, then the group), with an offset register for each part of each
 group's table, and the Newton product's tree is split over two stages, so a candidate takes 26
 cycles (``NORM_LATENCY``) through a lane. The drain loop of an array (lanes, peak unit and two
-cycles of handshake) is then 124 cycles, four more than a point, so the norm lanes now pace an
-array that has its next point ready. The lane value is the block's NCC.
+cycles of handshake) then takes 26 + 65 + 2 = 93 cycles in steady state, well inside the 120
+cycles of a point, and its bound is 124 cycles (interface specification, Drain). The lane value is
+the block's NCC.
 The argmax, the tie rule, the threshold and the fit all use it, so the reference model reproduces
 the records bit for bit.
 
