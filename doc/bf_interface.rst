@@ -199,10 +199,10 @@ Ports
      - 2
      - Write response, anything other than OKAY is an error
 
-``axi_rready`` and ``axi_bready`` are high in every cycle after the synchronized reset release,
-so read data and write responses are never stalled by the block. Read data is matched to the
-bursts in the order they were requested, as AXI requires for one ID, and write data is sent in
-the order of the write addresses.
+``axi_rready`` and ``axi_bready`` are high from the second cycle after the synchronized reset
+release, so read data and write responses are never stalled by the block after that. Read data is
+matched to the bursts in the order they were requested, as AXI requires for one ID, and write data
+is sent in the order of the write addresses.
 
 Reset
 -----
@@ -214,10 +214,12 @@ low, so no port accepts or offers a transfer. Reset empties both queues, sets ev
 its reset value, abandons the running job and drops every outstanding AXI transfer, so the AXI
 subordinates must be reset together with the block.
 
-An APB access may start in the first cycle after ``rst_n`` rises. It sees ``apb_pready`` low
-until the synchronized release and then completes normally, so an access that starts in that
-cycle completes in its third access cycle. Later accesses follow the wait-state rule of the
-Registers section.
+An APB access whose setup phase comes while the synchronized reset is still asserted is taken at
+the end of the first cycle after the release, as if its setup phase had come then, and a read
+returns the values of that cycle. An access set up in the cycle that ends with the first rising
+edge of ``clk`` after ``rst_n`` rises therefore completes in its third access cycle, and one set up
+in the next cycle (which ends with the release) in its second. Later accesses follow the
+wait-state rule of the Registers section.
 
 Registers
 ---------
@@ -260,7 +262,8 @@ fields are two's complement.
      - ``CONTROL``
      - WO
      - n/a
-     - 0 push, 1 abort. Writing 1 to a bit performs the action, reads return zero
+     - 0 push, 1 abort. Writing 1 to a bit performs the action whatever ``apb_pstrb``, and reads
+       return zero
    * - 0x00C
      - ``STATUS``
      - RO
@@ -447,14 +450,17 @@ A refused push completes with ``apb_pslverr`` high, leaves the queue unchanged a
 ``IRQ_STATUS.push_refused``. The table and geometry registers of angles at or above N are not
 checked and are not used.
 
-The head job starts when no job runs, the job queue is not empty and the completion queue holds
-fewer than 4 entries, so every running job has a completion entry free for it and a completion is
-never lost. While the completion queue is full the head job waits, ``STATUS`` bit 2 is high and
-the job queue stays as it is, so pushes to a full queue are refused. The job starts in the cycle
-after its start condition holds and leaves the job queue at that edge. Jobs run one at a time. A
-job ends when its last write response has returned, or after an error or an abort when the abort
-sequence below has finished. Its completion entry then enters the completion queue, and the next
-job can start in the following cycle.
+The head job starts when no job runs or the running job's completion is posted in that cycle, the
+job queue is not empty and the completion queue holds fewer than 4 entries, counting one posted in
+that cycle. Every running job therefore has a completion entry free for it, and a completion is
+never lost. While the completion queue is full the head job waits, ``STATUS`` bit 2 is high and the
+job queue stays as it is, so pushes to a full queue are refused. The job starts in the cycle after
+its start condition holds and leaves the job queue at that edge. After a posting the next job
+therefore leaves the queue at the posting edge, its ``csr_unit_start`` comes in the following cycle,
+and ``STATUS.busy`` stays high from one job to the next. Jobs run one at a time. A job ends when its
+last write response has returned, or after an error or an abort when the abort sequence below has
+finished. Its completion entry then enters the completion queue, and the next job can start in the
+following cycle.
 
 A completion entry holds the tag, the status, the window-overflow flag, the overflow count and the
 saturated sample count (see Arithmetic). For a job that ends in error or abort the counts cover
@@ -501,8 +507,9 @@ Where requests meet in one cycle the outcomes are these:
        write error and an abort in one cycle give write error.
    * - Abort in the cycle of the job's last write response, or later until its completion is
        posted
-     - The job completes with status done, because its last response has returned. A write error
-       carried by that last response itself still gives status write error.
+     - The job completes with status done and ``STATUS.aborting`` stays low, because its last
+       response has returned. A write error carried by that last response itself still gives status
+       write error.
 
 Channel data and frames in memory
 ---------------------------------
@@ -584,9 +591,10 @@ Lane samples and overflow
   below L), irrespective of weight. The lane holds window words c and c + 1, with
   c = min(max((m - WS) >> 4, 0), W/16 - 2), that is samples WS + 16c to WS + 16c + 31. A pair is
   inside when WS + 16c ≤ n and n + 1 ≤ WS + 16c + 31, and then v is computed as above. Otherwise v
-  is taken as 0. A pair of an unmasked line with a nonzero weight that is not inside is counted in
-  the job's overflow count, once per angle, and sets the window-overflow flag. Pairs with a zero
-  weight or a masked line are never counted.
+  is taken as 0. A pair of an unmasked line with a nonzero weight that is not inside sets the
+  window-overflow flag and adds one to the job's overflow count, so each line, depth and element
+  counts once for every angle in which its pair is not inside. Pairs with a zero weight or a masked
+  line are never counted.
 
 Ranges
   With the register limits above, z_k lies from 16 to 3,072 samples, \|x_l - x_e\| is below 3,740
@@ -641,11 +649,12 @@ from the second cycle after the R beat that carries a read error, and from the c
 ``seq_unit_abort`` rises for a write error or an abort. A burst already presented on AR stays
 until its handshake, and it then counts as outstanding like any other. No new group starts, and the group that
 runs finishes without effect on the output, because the accumulator contents of the job are
-abandoned. The write side issues no new burst and completes every burst whose address it has
-issued, with all its data beats through WLAST, and waits for each of their responses. When all of
-this has finished the completion is posted with the status of the first error or abort. Output
-already written stays in memory. The next job then starts clean, with nothing of the aborted job
-left in the block.
+abandoned. The write side issues no new burst and completes every burst whose address it has issued,
+with all its data beats through WLAST, and waits for each of their responses. ``axi_awvalid`` rises
+for no new burst from the second cycle after the B response that carries a write error, and from the
+cycle after ``seq_unit_abort`` rises for a read error or an abort. When all of this has finished the
+completion is posted with the status of the first error or abort. Output already written stays in
+memory. The next job then starts clean, with nothing of the aborted job left in the block.
 
 Reduced builds
 --------------
