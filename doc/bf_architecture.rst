@@ -320,10 +320,12 @@ The job runs as a chain of stages, and each stage waits only for the one before 
    * - Stage
      - Bound in cycles
      - Reason
-   * - Start to the first load
-     - 16
+   * - Start to the first read address
+     - 20
      - One cycle from the start condition to ``csr_unit_start``, two sequencer preparation cycles,
-       the six-stage window start, the load handshake and the read manager's five setup stages
+       the window start's first cycle and its six stages, a cycle to offer the load and its
+       handshake, the read manager's five setup stages, the issue walker's start, the push into the
+       AR slice and the slice's output register, which offers the address at the port
    * - Window load of one band and angle
      - T_load = E x W / 16 + ceil(n / 16) x (a + r + 3)
      - Every window word is written once, at most one a cycle. The n bursts of a window (at most
@@ -348,7 +350,7 @@ The job runs as a chain of stages, and each stage waits only for the one before 
        (``IDLE_HOLD``), and the idle flags and the done pulse are registered
 
 The job therefore ends within
-16 + T_load + (sum over bands and angles of max(G x B_b + g, T_load + 17)) + 20 + D_w + 22 cycles
+20 + T_load + (sum over bands and angles of max(G x B_b + g, T_load + 17)) + 20 + D_w + 22 cycles
 of its start. The waits g are zero at full size, because the seed unit takes the next group's
 command as soon as a group starts and delivers its last seeds E + 30 = 158 cycles later, well
 inside a 256-sample band, and the transpose credits return within one group. For short bands g is
