@@ -123,6 +123,12 @@ the ports whose cycle relations the specification fixes.
   or from the first beat of a chosen load on, with the error armed on that beat, and ends the hold
   so that the beat's handshake falls in Y. A held write response can be released in the same Y.
 
+* An access can also be aimed at the read data. The testbench counts the R beats from a push, and
+  the generator knows from the read traffic rule which beat ends each window load, so an abort, a
+  released write response or the end of a hold on R can be placed a given number of cycles after
+  that beat (steps ``after_reads`` and ``at``). A case that relies on beats coming back to back
+  checks their spacing with ``gap``.
+
 Each aimed case fails when its aim misses: the testbench checks that the held response went out
 in cycle Y and that the setup phase lay where it was aimed, and ``expect_post`` and
 ``expect_start`` fail when ``irq`` or the first AR come in another cycle.

@@ -96,6 +96,20 @@ A case is a JSON object with these keys:
     {"block_reads_before": {"tag", "band", "angle", "cycles"}}
                                            right after that push, hold R off from the first beat
                                            of that load on
+    {"after_reads": {"tag", "band", "angle"}, "before": k, "gap": n}
+                                           wait until the R beat that ends that load of the push
+                                           has been taken, or the beat k beats before it. Beats
+                                           are counted from the push, so no other job's reads
+                                           may come between. The beat may have passed only if
+                                           no beat came after it. With "gap" the case fails
+                                           unless the beat came n cycles after the beat waited
+                                           for before.
+    {"at": offset, access}                 put the access's setup phase in the cycle of the beat
+                                           that after_reads waited for plus offset. The access
+                                           is "abort": 1, "read": [addr, expect, mask] or none,
+                                           and "release": "b", "r" or "rb" releases the held
+                                           write response, the held R channel or both so that
+                                           the handshake falls in that cycle.
     {"register_rules": 1}                  every register's stored bits, byte strobes, read-only
                                            and unmapped words, each write read back
     {"load_bytes": job, "tag": t}          load the job's registers as the later push of that tag
@@ -347,7 +361,7 @@ def place_channel(job, settings, data, rng, memory, image):
 # Commands that take no simulated time and make no access, so an access after them still follows
 # the one before directly in a back-to-back run
 ZERO_TIME = {"mark", "hold_write", "expect_waits", "apb_back_to_back", "latency", "write_latency",
-             "stall", "read_error", "write_error", "watchdog", "dump"}
+             "stall", "read_error", "write_error", "watchdog", "dump", "count_from"}
 
 
 def push_waits(previous, write, address, data):
@@ -484,6 +498,15 @@ def load_bytes(script, job, rng):
         script.shadow[offset] = value
 
 
+def load_words(job, band, angle):
+    """Read words of the load of this band and angle."""
+    stored = model.stored(job)
+    start = model.window_start(job, band, angle)
+    inside = sum(1 for first in range(start, start + stored["window"], model.WORD_SAMPLES)
+                 if 0 <= first < stored["record"])
+    return inside * model.ELEMENTS
+
+
 def load_words_before(job, band, angle):
     """Read words of the loads that come before the load of this band and angle."""
     stored = model.stored(job)
@@ -492,10 +515,7 @@ def load_words_before(job, band, angle):
         for a in range(stored["angles"]):
             if (b, a) == (band, angle):
                 return words
-            start = model.window_start(job, b, a)
-            inside = sum(1 for first in range(start, start + stored["window"], model.WORD_SAMPLES)
-                         if 0 <= first < stored["record"])
-            words += inside * model.ELEMENTS
+            words += load_words(job, b, a)
     raise CaseError(f"no load of band {band} and angle {angle}")
 
 
@@ -644,6 +664,10 @@ def generate(case_path, out):
                            "guard_after": GUARD_BYTES}
             next_out = (next_out + size + 2 * GUARD_BYTES + REGION_GAP) & ~0xFFFF
 
+    # Pushes whose reads an after_reads step counts
+    counted = {step["after_reads"]["tag"] for step in case["steps"] if "after_reads" in step}
+    counted_seen = set()
+
     # Program
     script = Script()
     script.emit("latency", latency)
@@ -668,6 +692,9 @@ def generate(case_path, out):
         script.load(job, aim)
         if "mark" in step:
             script.emit("mark", step["mark"])
+        if tag in counted:
+            script.emit("count_from")
+            counted_seen.add(tag)
         emit_push()
         pending.append(tag)
         records.append({"tag": tag, "name": step["push"], "job": job, "status": status,
@@ -885,6 +912,31 @@ def generate(case_path, out):
                 script.emit("expect_irq_edge", step["irq"])
             else:
                 script.emit("expect_irq", int(bool(step["irq"])))
+        elif key == "after_reads":
+            spec = step["after_reads"]
+            if spec["tag"] not in counted_seen:
+                raise CaseError(f"step {number}: after_reads of tag {spec['tag']}, not pushed yet")
+            job = jobs[pushes[spec["tag"]]["name"]]["job"]
+            words = load_words_before(job, spec["band"], spec["angle"])
+            words += load_words(job, spec["band"], spec["angle"])
+            beats = 2 * words - step.get("before", 0)
+            if beats < 1 or step.get("before", 0) < 0:
+                raise CaseError(f"step {number}: no such beat before the end of the load")
+            gap = [step["gap"]] if "gap" in step else []
+            script.emit("wait_handshakes", "r", beats, *gap)
+        elif key == "at":
+            release = step.get("release", "none")
+            if release not in ("none", "b", "r", "rb"):
+                raise CaseError(f"step {number}: at releases b, r or rb")
+            access = ["none"]
+            if "abort" in step:
+                access = ["write", f"{model.CONTROL:03x}", "2"]
+            elif "read" in step:
+                address, expect, mask = step["read"]
+                access = ["read", f"{address:03x}", f"{expect:x}", f"{mask:x}"]
+            if release == "none" and access == ["none"]:
+                raise CaseError(f"step {number}: at without an access or a release")
+            script.emit("at", int(step["at"]), release, *access)
         elif key == "block_reads_before":
             spec = step["block_reads_before"]
             target = pushes[spec["tag"]]

@@ -106,6 +106,12 @@ module tb_bf_top
   string aim_release = "b";
   longint unsigned aimed_read_error_cycle = 0;
 
+  // Handshakes counted from a point the script sets, and the cycle of the one it waited for last
+  longint unsigned handshake_base[string];
+  longint unsigned handshake_last_cycle[string];
+  longint unsigned event_cycle = 0;
+  bit event_known = 0;
+
   // The aimed write response's cycle, the completion's posting after it and the first AR after a
   // job's start condition, the latter two measured by the calibrate commands
   longint unsigned aim_cycle = 0;
@@ -273,11 +279,26 @@ module tb_bf_top
     if (irq === 1'b1 && irq_q !== 1'b1) irq_rise_cycle = tb_cycle;
     if (irq === 1'b0 && irq_q === 1'b1) irq_fall_cycle = tb_cycle;
     if (axi_bvalid === 1'b1 && axi_bready === 1'b1 && u_memory.held_presented) held_cycle = tb_cycle;
-    if (axi_arvalid === 1'b1 && axi_arready === 1'b1) ar_handshakes++;
-    if (axi_awvalid === 1'b1 && axi_awready === 1'b1) aw_handshakes++;
-    if (axi_rvalid === 1'b1 && axi_rready === 1'b1) r_handshakes++;
-    if (axi_wvalid === 1'b1 && axi_wready === 1'b1) w_handshakes++;
-    if (axi_bvalid === 1'b1 && axi_bready === 1'b1) b_handshakes++;
+    if (axi_arvalid === 1'b1 && axi_arready === 1'b1) begin
+      ar_handshakes++;
+      handshake_last_cycle["ar"] = tb_cycle;
+    end
+    if (axi_awvalid === 1'b1 && axi_awready === 1'b1) begin
+      aw_handshakes++;
+      handshake_last_cycle["aw"] = tb_cycle;
+    end
+    if (axi_rvalid === 1'b1 && axi_rready === 1'b1) begin
+      r_handshakes++;
+      handshake_last_cycle["r"] = tb_cycle;
+    end
+    if (axi_wvalid === 1'b1 && axi_wready === 1'b1) begin
+      w_handshakes++;
+      handshake_last_cycle["w"] = tb_cycle;
+    end
+    if (axi_bvalid === 1'b1 && axi_bready === 1'b1) begin
+      b_handshakes++;
+      handshake_last_cycle["b"] = tb_cycle;
+    end
     log_traffic();
     check_read_stop();
     arvalid_q = axi_arvalid;
@@ -480,20 +501,33 @@ module tb_bf_top
     return negative ? offset - longint'(value) : offset + longint'(value);
   endfunction
 
+  function automatic bit releases_b();
+    return aim_release == "b" || aim_release == "rb";
+  endfunction
+
+  function automatic bit releases_r();
+    return aim_release == "r" || aim_release == "rb";
+  endfunction
+
   task automatic aim_response(output longint unsigned target);
     longint unsigned start = tb_cycle;
-    bit release_b = aim_release != "r";
-    if (release_b) while (!u_memory.held_ready) wait_event_cycle(start, "the held write response");
+    if (releases_b())
+      while (!u_memory.held_ready) wait_event_cycle(start, "the held write response");
     @(negedge clk);
     target = tb_cycle + AIM_LEAD_CYCLES;
+    release_at(target);
+  endtask
+
+  // Called at a falling edge at least three cycles ahead of the target
+  task automatic release_at(input longint unsigned target);
     held_cycle = 0;
     aim_cycle = target;
     // The memory presents the first R beat after the hold ends, labelled by its handshake cycle
-    if (aim_release != "b") begin
+    if (releases_r()) begin
       aimed_read_error_cycle = 0;
       u_memory.r_blocked_until = target + u_memory.cycle - tb_cycle;
     end
-    if (release_b)
+    if (releases_b())
       fork
         begin
           while (tb_cycle + 2 < target) @(negedge clk);
@@ -504,13 +538,13 @@ module tb_bf_top
 
   task automatic check_aim(input longint unsigned target);
     longint unsigned start = tb_cycle;
-    if (aim_release != "r") begin
+    if (releases_b()) begin
       while (held_cycle == 0) wait_event_cycle(start, "the released write response");
       if (held_cycle != target)
         script_fail($sformatf("the held write response went out in cycle %0d, aimed at %0d",
                               held_cycle, target));
     end
-    if (aim_release != "b") begin
+    if (releases_r()) begin
       while (aimed_read_error_cycle == 0) wait_event_cycle(start, "the released read error");
       if (aimed_read_error_cycle != target)
         script_fail($sformatf("the read error beat came in cycle %0d, aimed at %0d",
@@ -564,6 +598,89 @@ module tb_bf_top
       expect_arguments(tokens, 2);
     end
     check_aim(target);
+  endtask
+
+  // Handshake counts from here on, for wait_handshakes
+  function automatic void count_from();
+    handshake_base["ar"] = ar_handshakes;
+    handshake_base["r"] = r_handshakes;
+    handshake_base["aw"] = aw_handshakes;
+    handshake_base["w"] = w_handshakes;
+    handshake_base["b"] = b_handshakes;
+  endfunction
+
+  // Wait for the count-th handshake of a channel since count_from and keep its cycle for the
+  // accesses placed after it. Only the latest handshake is remembered, so the wanted one may have
+  // passed only if no other came after it. A gap fails the wait unless the handshake came exactly
+  // that many cycles after the one waited for before.
+  task automatic wait_handshakes(input string channel, input longint unsigned count,
+                                 input longint gap);
+    longint unsigned start = tb_cycle;
+    longint unsigned target;
+    longint unsigned previous = event_cycle;
+    if (!handshake_base.exists(channel)) script_fail("wait_handshakes needs count_from");
+    target = handshake_base[channel] + count;
+    if (channel_handshakes(channel) > target)
+      script_fail($sformatf("%s handshake %0d since count_from has already passed", channel, count));
+    while (channel_handshakes(channel) < target)
+      wait_event_cycle(start, $sformatf("%s handshake %0d since count_from", channel, count));
+    event_cycle = handshake_last_cycle[channel];
+    if (gap >= 0 && event_known && event_cycle != previous + longint'(gap))
+      script_fail($sformatf("%s handshake in cycle %0d, %0d cycles after the one before, expected %0d",
+                            channel, event_cycle, event_cycle - previous, gap));
+    event_known = 1;
+    tb_info($sformatf("%s handshake %0d since count_from in cycle %0d", channel, count, event_cycle));
+    $fdisplay(timing_fd, "event %s %0d %0d", channel, count, event_cycle);
+    $fflush(timing_fd);
+  endtask
+
+  // at OFFSET RELEASE ACCESS: release the held write response (b), the held read data channel (r),
+  // both (rb) or nothing (none) so that the handshake falls in the waited-for cycle plus the offset,
+  // and set the access up in that cycle. The access is none, write ADDR DATA or read ADDR EXPECT
+  // MASK.
+  task automatic event_access(input token_list_t tokens);
+    longint unsigned target;
+    longint offset;
+    string kind;
+    if (tokens.size() < 4) script_fail("at needs an offset, a release and an access");
+    if (!event_known) script_fail("at needs wait_handshakes before it");
+    offset = aim_offset(tokens[1]);
+    if (tokens[2] != "none" && tokens[2] != "b" && tokens[2] != "r" && tokens[2] != "rb")
+      script_fail("at releases none, b, r or rb");
+    kind = tokens[3];
+    target = longint'(event_cycle) + offset;
+    aim_release = tokens[2];
+    if (aim_release != "none") begin
+      @(negedge clk);
+      while (releases_b() && !u_memory.held_ready && tb_cycle + 3 <= target) @(negedge clk);
+      if (releases_b() && !u_memory.held_ready)
+        script_fail($sformatf("no held write response ready in time for cycle %0d", target));
+      if (tb_cycle + 3 > target)
+        script_fail($sformatf("release aimed at cycle %0d, too close to cycle %0d", target,
+                              tb_cycle));
+      release_at(target);
+    end
+    case (kind)
+      "none": expect_arguments(tokens, 3);
+      "write": begin
+        expect_arguments(tokens, 5);
+        u_apb.setup_at = target;
+        apb_write(10'(hex_argument(tokens, 4)), 32'(hex_argument(tokens, 5)), 4'hF, 0);
+      end
+      "read": begin
+        expect_arguments(tokens, 6);
+        u_apb.setup_at = target;
+        apb_read_expect(10'(hex_argument(tokens, 4)), 32'(hex_argument(tokens, 5)),
+                        32'(hex_argument(tokens, 6)));
+      end
+      default: script_fail("the access must be none, write or read");
+    endcase
+    if (kind != "none" && u_apb.setup_cycle != target)
+      script_fail($sformatf("setup phase in cycle %0d, aimed at %0d", u_apb.setup_cycle, target));
+    if (aim_release != "none") check_aim(target);
+    aim_release = "b";
+    $fdisplay(timing_fd, "at %0d %0d", event_cycle, target);
+    $fflush(timing_fd);
   endtask
 
   // The completion is posted in cycle X when irq rises in X + 2, with the completion cause enabled
@@ -888,6 +1005,17 @@ module tb_bf_top
         if (tokens.size() < 3) script_fail("aim needs an offset and an access");
         aimed_access(tokens);
       end
+      "count_from": begin
+        expect_arguments(tokens, 0);
+        count_from();
+      end
+      "wait_handshakes": begin
+        // wait_handshakes CHANNEL COUNT [GAP]
+        if (tokens.size() != 3) expect_arguments(tokens, 3);
+        wait_handshakes(tokens[1], decimal_argument(tokens, 2),
+                        tokens.size() > 3 ? longint'(decimal_argument(tokens, 3)) : -1);
+      end
+      "at": event_access(tokens);
       "calibrate_post": begin
         expect_arguments(tokens, 0);
         calibrate_post();
