@@ -263,6 +263,20 @@ Cases
      - A read error on the last beat of a burst and on the second beat of the last element's
        word, a write error on the second burst of a segment and on a job's last write response,
        each followed by a clean job
+   * - ``abort_held_group``
+     - A job of one band, two angles and one group aborted 2 to 44 cycles after the last read beat
+       of its second window load, while the lanes read the first words of the group that is then
+       held for them, with a job queued each time. The job must complete aborted, the queued job
+       must run bit-exact, and no lane may see a response of the aborted job after the next
+       job's start.
+   * - ``abort_load_end``
+     - The same job aborted from four cycles before to one cycle after that last beat, with the
+       beats before it checked to come back to back
+   * - ``error_held_group``
+     - The same moments with an error instead of an abort, each with a job queued: a read error on
+       the first beat of the next load, held off until 16 to 44 cycles after the beat, and a
+       write error on the held last response of a job's first band, released 4 to 44 cycles after
+       the last beat of its last load
    * - ``abort_writes_pending``
      - A read error and a software abort while write responses take 600 cycles, with a job queued
        behind the first and a job pushed to the idle block as soon as the second completion is
