@@ -281,10 +281,13 @@ module pst_bf_seq
     end
   end
 
+  // The lanes fetch a group's first words as soon as it is offered, so the quiet count also
+  // restarts while a group is offered. An abort that withdraws it then posts the completion only
+  // after those words are back, because the next job's start clears the lanes' reads in flight.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       quiet_q <= '0;
-    end else if (csr_unit_start || start_q || token_running) begin
+    end else if (csr_unit_start || start_q || token_running || seq_lane_next_valid_q) begin
       quiet_q <= '0;
     end else if (quiet_q != QUIET_W'(QUIET_CYCLES)) begin
       quiet_q <= quiet_q + 1'b1;
