@@ -48,6 +48,8 @@ module pst_bf_seq_checker
   logic [31:0]       angle_first_cycle_q;
   logic              angle_first_seen_q;
   logic [31:0]       last_token_cycle_q;
+  logic [31:0]       last_next_cycle_q;
+  logic              next_seen_q;
   int                credit_q;
   logic [31:0]       commands_q;
   logic [31:0]       starts_q;
@@ -99,6 +101,8 @@ module pst_bf_seq_checker
       angle_first_cycle_q <= '0;
       angle_first_seen_q  <= 1'b0;
       last_token_cycle_q  <= '0;
+      last_next_cycle_q   <= '0;
+      next_seen_q         <= 1'b0;
       credit_q            <= 0;
       commands_q          <= '0;
       starts_q            <= '0;
@@ -118,6 +122,7 @@ module pst_bf_seq_checker
         half_in_use_q      <= '0;
         half_used_q        <= '0;
         angle_first_seen_q <= 1'b0;
+        next_seen_q        <= 1'b0;
         credit_q           <= 2;
         commands_q         <= '0;
         starts_q           <= '0;
@@ -132,6 +137,10 @@ module pst_bf_seq_checker
         end
         if (token_first) begin
           starts_q <= starts_q + 1'b1;
+        end
+        if (seq_lane_next_valid) begin
+          last_next_cycle_q <= cycle_q;
+          next_seen_q       <= 1'b1;
         end
         if (token_first && seq_sum_token.group == '0) begin
           angle_first_cycle_q <= cycle_q;
@@ -298,6 +307,16 @@ module pst_bf_seq_checker
       sum_seq_idle && wdma_seq_idle && rdma_seq_idle && seed_seq_idle
   ) && !in_group_q && cycle_q - last_token_cycle_q > 32'(QUIET_CYCLES))
   else $error("pst_bf_seq: completion before every unit was idle");
+
+  // The lanes fetch a group's first words while it is offered, also when an abort withdraws it
+  a_done_after_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_csr_done |-> !next_seen_q || cycle_q - last_next_cycle_q > 32'(QUIET_CYCLES))
+  else
+    $error(
+        "pst_bf_seq: completion %0d cycles after a group was last offered to the lanes",
+        cycle_q - last_next_cycle_q
+    );
 
   // The completion status is not a checker port, so it is read from the bound unit by name
   a_abort_after_last_response :
