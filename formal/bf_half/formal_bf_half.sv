@@ -342,6 +342,11 @@ module formal_bf_half
           assert (reader_q[half] == '0 && !lane_use[half]);
         end
       end
+      // no lane read of the job in flight when its completion is posted, even of a group that was
+      // withdrawn when the job stopped
+      if (seq_csr_done) begin
+        assert (reader_q == '0 && lane_use == '0);
+      end
     end
   end
 
@@ -501,6 +506,16 @@ module formal_bf_half
       end
       if (u_seq.start_q) begin
         assert (descriptor_half_q == u_seq.next_q.half && half_loaded[u_seq.next_q.half]);
+      end
+
+      // the quiet count restarts with every lane window, so it outlasts them
+      if (seq_lane_token.valid) begin
+        assert (u_seq.quiet_q == '0);
+      end
+      for (int half = 0; half < 2; half++) begin
+        if (reader_q[half] != '0) begin
+          assert (32'(u_seq.quiet_q) + 32'(reader_q[half]) <= LANE_TAIL + 1);
+        end
       end
     end
   end
