@@ -99,9 +99,10 @@ group start and job start. The old ready of a lane can then never start the next
 start costs no extra cycle, because the lanes are ready long before the running group ends.
 
 The quiet time before a completion is also 16 + ``DIST_LATENCY`` cycles after the last token,
-like the half release, since the lanes' last word requests come that much later too. The angle
-spacing does not depend on the array latency, because the accumulator read and its write both sit
-at fixed stages of the sum unit's own token pipeline.
+like the half release, since the lanes' last word requests come that much later too. It also
+restarts while a group is offered to the lanes, as explained under Jobs, errors and reset. The
+angle spacing does not depend on the array latency, because the accumulator read and its write both
+sit at fixed stages of the sum unit's own token pipeline.
 
 Channel buffer
 --------------
@@ -303,6 +304,14 @@ A group that was held for the lanes when the job stopped is never offered after 
 because the lanes would fetch its words into the next job's start. The sequencer offers no group,
 load or group command while no job runs.
 
+A group that was already offered when the job stopped can still have lane word reads under way as
+the sequencer withdraws it, and the next job's start clears the lanes' record of those reads. A
+lane's last word of the group is back at most 5 cycles after the last cycle in which the group was
+offered (the distribution stage, the lane's request flop and ``CHBUF_READ_LATENCY``). The quiet
+count therefore restarts in every cycle in which a group is offered on ``seq_lane_next_valid``, and
+the completion is posted 19 cycles after that cycle at the earliest. This costs an abort at most
+``QUIET_CYCLES`` = 17 cycles.
+
 Job completion bound
 --------------------
 
@@ -344,8 +353,9 @@ The job runs as a chain of stages, and each stage waits only for the one before 
      - The write manager's drain, proved below at the proof size
    * - Last response to the completion
      - 22
-     - The sequencer waits for 16 quiet cycles (``QUIET_CYCLES``) and 4 cycles of every unit idle
-       (``IDLE_HOLD``), and the idle flags and the done pulse are registered
+     - The sequencer waits for ``QUIET_CYCLES`` = 17 quiet cycles and 4 cycles of every unit idle
+       (``IDLE_HOLD``), and the idle flags and the done pulse are registered. No group is offered
+       after the last group starts, so only its tokens restart the quiet count.
 
 The job therefore ends within
 16 + T_load + (sum over bands and angles of max(G x B_b + g, T_load + 17)) + 20 + D_w + 22 cycles
@@ -395,8 +405,9 @@ credit timing, and with errors and aborts at any cycle. A group's B_b tokens com
 once it starts, so its tokens take exactly B_b cycles. A half's next load is never offered earlier
 than 16 + ``DIST_LATENCY`` cycles after the last token of a group on that half, and a load that is
 waiting for the half is offered exactly then. The same proof shows that no lane read of a half is
-in flight while it is filled, and that once the job has ended no group or group command is offered,
-whatever group was held when it stopped.
+in flight while it is filled, that no lane read is in flight when the completion is posted, and
+that once the job has ended no group or group command is offered, whatever group was held when it
+stopped.
 
 The proof takes the lanes' side as given. A lane reads a half only after a descriptor or token of a
 group on it, and its data arrive at most ``DIST_LATENCY`` + ``LANE_LATENCY`` - 1 +
