@@ -9,8 +9,8 @@ PULSE_SIGMA = 2.0
 PULSE_REACH = 4.0
 
 
-def pulse(t, sigma=PULSE_SIGMA):
-    return np.exp(-0.5 * (t / sigma) ** 2) * np.cos(2 * np.pi * t / SAMPLES_PER_PERIOD)
+def pulse(t, sigma=PULSE_SIGMA, period=SAMPLES_PER_PERIOD):
+    return np.exp(-0.5 * (t / sigma) ** 2) * np.cos(2 * np.pi * t / period)
 
 
 def geometry(job, elements=None):
@@ -37,13 +37,14 @@ def arrivals(job, x, z, elements=None):
     return transmit + receive
 
 
-def synthesize(job, x, z, amplitude, elements=None, batch=256):
+def synthesize(job, x, z, amplitude, elements=None, batch=256, sigma=PULSE_SIGMA,
+               period=SAMPLES_PER_PERIOD):
     """Float records (angles, elements, record) holding the sum of every target's echo."""
     elements = elements or model.ELEMENTS
     job = model.stored(job)
     angles, record = job["angles"], job["record"]
     out = np.zeros(angles * elements * record)
-    reach = int(np.ceil(PULSE_REACH * PULSE_SIGMA))
+    reach = int(np.ceil(PULSE_REACH * sigma))
     offsets = np.arange(-reach, reach + 2)
     row = (np.arange(angles)[:, None] * elements + np.arange(elements)[None, :]) * record
     x = np.asarray(x, dtype=np.float64)
@@ -54,7 +55,7 @@ def synthesize(job, x, z, amplitude, elements=None, batch=256):
         part = slice(first, first + batch)
         tau = arrivals(job, x[part], z[part], elements)
         index = np.floor(tau).astype(np.int64)[..., None] + offsets
-        values = amplitude[part, None, None, None] * pulse(index - tau[..., None])
+        values = amplitude[part, None, None, None] * pulse(index - tau[..., None], sigma, period)
         keep = (index >= 0) & (index < record)
         flat = (row[None, :, :, None] + index)[keep]
         out += np.bincount(flat, weights=values[keep], minlength=out.size)

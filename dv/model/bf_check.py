@@ -123,6 +123,8 @@ def check_region(directory, item, failures):
                 f"tag {tag}: {np.count_nonzero(wrong)} of {wrong.size} output words differ, first "
                 f"line {l} sample {k}: expected {int(expected[l, k])}, seen "
                 f"{int(data[l, k].astype(np.int16))} (0x{int(data[l, k]):04x})")
+        else:
+            print(f"bf_check: tag {tag}: all {wrong.size} output words equal to the model")
         return int(np.count_nonzero(wrong)), 0
 
     # Jobs cut short: whole 256-byte blocks, or whole beats after a reset
@@ -195,24 +197,50 @@ def check_accuracy(directory, item, failures):
         failures.append(f"tag {item['tag']}: RMS difference {100 * rms / peak:.3f} % of peak")
 
     envelope = np.abs(hilbert(frame, axis=1))
+    worst_lateral = worst_axial = 0.0
     for x, z, _ in item["targets"]:
         line = (x * 64 - item["x0"]) / item["line_pitch"]
         sample = (z * 64 - item["z0"]) / 32
-        l0 = max(0, int(round(line)) - SEARCH_LINES)
-        l1 = min(item["lines"], int(round(line)) + SEARCH_LINES + 1)
-        k0 = max(0, int(round(sample)) - SEARCH_SAMPLES)
-        k1 = min(item["samples"], int(round(sample)) + SEARCH_SAMPLES + 1)
-        part = envelope[l0:l1, k0:k1]
-        pl, pk = np.unravel_index(np.argmax(part), part.shape)
-        found_line, found_sample = l0 + pl, k0 + pk
+        found_line, found_sample = envelope_peak(envelope, line, sample)
         lateral = found_line - line
         axial = found_sample - sample
+        worst_lateral = max(worst_lateral, abs(lateral))
+        worst_axial = max(worst_axial, abs(axial))
         print(f"bf_check: tag {item['tag']}: target ({x}, {z}) at line {line:.2f} sample "
-              f"{sample:.2f}, peak at line {found_line} sample {found_sample} "
+              f"{sample:.2f}, peak at line {found_line:.2f} sample {found_sample:.2f} "
               f"(lateral {lateral:+.2f}, axial {axial:+.2f})")
         if abs(lateral) > LATERAL_LIMIT or abs(axial) > AXIAL_LIMIT:
             failures.append(f"tag {item['tag']}: target ({x}, {z}) peak off by {lateral:+.2f} "
                             f"lines, {axial:+.2f} samples")
+    return worst_lateral, worst_axial, len(item["targets"])
+
+
+def parabolic(before, at, after):
+    """Offset of a parabola's vertex through three equally spaced values, from the middle one.
+    The middle value must be the largest, so the offset lies within half a step."""
+    if before > at or after > at or before == at == after:
+        return 0.0
+    return 0.5 * (before - after) / (before - 2 * at + after)
+
+
+def envelope_peak(envelope, line, sample):
+    """Largest envelope value near the target, refined by a parabola on each axis. A maximum on the
+    frame's edge, or on the search region's edge with a larger value outside it, keeps the whole
+    line or sample on that axis."""
+    lines, samples = envelope.shape
+    l0 = max(0, int(round(line)) - SEARCH_LINES)
+    l1 = min(lines, int(round(line)) + SEARCH_LINES + 1)
+    k0 = max(0, int(round(sample)) - SEARCH_SAMPLES)
+    k1 = min(samples, int(round(sample)) + SEARCH_SAMPLES + 1)
+    part = envelope[l0:l1, k0:k1]
+    pl, pk = np.unravel_index(np.argmax(part), part.shape)
+    l, k = l0 + int(pl), k0 + int(pk)
+    found_line, found_sample = float(l), float(k)
+    if 0 < l < lines - 1:
+        found_line += parabolic(envelope[l - 1, k], envelope[l, k], envelope[l + 1, k])
+    if 0 < k < samples - 1:
+        found_sample += parabolic(envelope[l, k - 1], envelope[l, k], envelope[l, k + 1])
+    return found_line, found_sample
 
 
 def traffic_segments(directory):
@@ -327,11 +355,19 @@ def check(case_path, directory, sizes):
                          f"runs for {sizes}")
     failures = []
     check_completions(directory, expected, failures)
+    worst_lateral = worst_axial = 0.0
+    targets = 0
     for item in expected["pushes"]:
         check_region(directory, item, failures)
         if "accuracy" in expected["checks"] and item.get("reference"):
             if item["status"] == "done":
-                check_accuracy(directory, item, failures)
+                lateral, axial, count = check_accuracy(directory, item, failures)
+                worst_lateral = max(worst_lateral, lateral)
+                worst_axial = max(worst_axial, axial)
+                targets += count
+    if targets:
+        print(f"bf_check: worst peak offset {worst_lateral:.2f} line and {worst_axial:.2f} sample "
+              f"over {targets} targets (limit {LATERAL_LIMIT:g} line and {AXIAL_LIMIT:g} sample)")
     if "throughput" in expected["checks"]:
         check_throughput(directory, expected["throughput"], failures)
     if "traffic" in expected["checks"]:

@@ -18,11 +18,12 @@ A case is a JSON object with these keys:
                 overflow on this job's data) or "tight-1" (one word shorter than that)
     shift       integer, or "auto": the smallest shift that keeps the largest sum below peak, or
                 one less than the smallest that avoids saturation when saturate is true
-    weights     "hann", "random" (one zero entry) or 32 integers
+    weights     "hann", "cosine", "random" (one zero entry) or 32 integers
     record      record length R, or "auto": the highest window end plus record_margin
     channels    {"kind": "random", "range": [low, high]} or {"kind": "targets", "targets":
                 [[x, z, amplitude], ...], "scatterers": n, "scatter_level": sigma, "noise": sigma,
-                "peak": largest quantized sample}
+                "peak": largest quantized sample, "pulse_period" and "pulse_sigma": the echo's
+                period and Gaussian width in samples, 4 and 2 by default}
     raw         register fields set after everything else, in register units
     out_tail    bytes of every output line past 2S that must stay untouched
     ch_gap      bytes added to the channel pitch and the angle stride
@@ -189,6 +190,8 @@ def build_job(name, spec, rng):
     weights = settings["weights"]
     if weights == "hann":
         job["weights"] = [round(4095 * math.cos(math.pi * i / 64) ** 2) for i in range(32)]
+    elif weights == "cosine":
+        job["weights"] = [round(4095 * math.cos(math.pi * i / 64)) for i in range(32)]
     elif weights == "random":
         job["weights"] = [int(v) for v in rng.integers(0, 4096, 32)]
         job["weights"][int(rng.integers(1, 32))] = 0
@@ -256,7 +259,9 @@ def make_channel(job, settings, rng):
         return rng.integers(low, high + 1, shape, dtype=np.int64), info
     if kind == "targets":
         x, z, amplitude = channels.scene(job, spec, rng)
-        signal = channels.synthesize(job, x, z, amplitude)
+        signal = channels.synthesize(job, x, z, amplitude,
+                                     sigma=spec.get("pulse_sigma", channels.PULSE_SIGMA),
+                                     period=spec.get("pulse_period", channels.SAMPLES_PER_PERIOD))
         if spec.get("noise", 0):
             signal += rng.normal(0, spec["noise"], signal.shape)
         data, clipped = channels.quantize(signal, spec.get("peak", 1500))

@@ -9,6 +9,8 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import pst_bf_model as model  # noqa: E402
+from bf_channels import pulse  # noqa: E402
+from bf_check import envelope_peak  # noqa: E402
 
 
 def small_job(**fields):
@@ -468,6 +470,33 @@ class RegisterTrafficTest(unittest.TestCase):
         self.assertEqual(model.write_bursts(job, band_samples=256),
                          [(0x10000, 15), (0x10100, 15), (0x10300, 15), (0x10400, 15),
                           (0x10200, 1), (0x10500, 1)])
+
+class EnvelopePeakTest(unittest.TestCase):
+    def setUp(self):
+        lines, samples = np.meshgrid(np.arange(12), np.arange(32), indexing="ij")
+        self.lines, self.samples = lines, samples
+
+    def test_parabola_vertex(self):
+        # A sampled parabola gives back its vertex on both axes
+        envelope = 100 - (self.lines - 5.3) ** 2 - 2 * (self.samples - 17.6) ** 2
+        line, sample = envelope_peak(envelope, 6.0, 16.0)
+        self.assertAlmostEqual(line, 5.3)
+        self.assertAlmostEqual(sample, 17.6)
+
+    def test_frame_edge(self):
+        envelope = 100 - (self.lines - 5.0) ** 2 + self.samples
+        self.assertEqual(envelope_peak(envelope, 5.0, 28.0), (5.0, 31.0))
+
+    def test_search_edge(self):
+        # The search reaches samples 0 to 13, and sample 14 outside it is larger
+        envelope = 100 - (self.lines - 5.0) ** 2 - (self.samples - 14) ** 2
+        self.assertEqual(envelope_peak(envelope, 5.0, 1.0), (5.0, 13.0))
+
+    def test_pulse_shape(self):
+        values = pulse(np.array([0.0, 2.5, 5.0]), sigma=1e9, period=5.0)
+        self.assertTrue(np.allclose(values, [1.0, -1.0, 1.0]))
+        self.assertAlmostEqual(float(pulse(np.array([2.0]))[0]), -math.exp(-0.5))
+
 
 def main():
     suite = unittest.defaultTestLoader.loadTestsFromModule(sys.modules[__name__])
