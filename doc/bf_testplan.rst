@@ -28,6 +28,13 @@ a prefix of them for a job that ends in error or abort. A read outside the recor
 twice or out of order, or a segment written out of turn then fails the case even where the output
 is right.
 
+A case that lists ``accuracy`` also measures its point targets in the output frame. We take the
+analytic signal of every line along depth, find the largest envelope value within 6 lines and 12
+samples of each target, and refine it on each axis by a parabola through it and its two neighbours
+(not on the frame's edge). Each peak must lie within 1 line and 1 sample of its target, and the
+RMS difference between the frame and the double-precision delay-and-sum must be at most 1 % of
+the latter's peak. The checker prints every target's offset and the worst of the case.
+
 In every case the testbench also fails a ``COMPLETION``, ``COMPLETION_OVERFLOW`` or
 ``COMPLETION_SATURATED`` read with a bit set outside its fields, and a new read burst presented
 from the second cycle after a read error until the job's completion is posted.
@@ -57,8 +64,9 @@ from the second cycle after a read error until the job's completion is posted.
      - Reference model: push checks, bit-exact frame and completion, double-precision
        delay-and-sum, for the full or a reduced build
    * - ``dv/model/bf_channels.py``
-     - Channel data from point targets and scatterers with a Gaussian-windowed pulse at four
-       samples per period, exact transmit and receive paths, 12-bit quantization
+     - Channel data from point targets and scatterers with a Gaussian-windowed pulse (by
+       default four samples per period and a width of two samples), exact transmit and receive
+       paths, 12-bit quantization
 
 Reduced build
 -------------
@@ -92,6 +100,8 @@ test`` are built with coverage, and ``make coverage`` merges the data of those r
      - Full 192 x 2,048 frames, against the double-precision delay-and-sum and with eight angles
    * - ``accuracy_targets``
      - Point-target accuracy of the full 128-element aperture
+   * - ``accuracy_shallow``
+     - At a 1-sample element pitch the apertures of its targets need more than 16 elements
    * - ``geom_far_lateral``
      - Lines 1,000 samples to one side have nonzero weights only under a 128-element array
 
@@ -226,6 +236,13 @@ Cases
    * - ``accuracy_targets``
      - Point targets and scatterers: envelope peaks within one sample and one line, and the RMS
        difference from the double-precision delay-and-sum within 1 % of the peak
+   * - ``accuracy_shallow``
+     - Five frames of one point target each at z_0 = 16 samples, element and line pitch of 1
+       sample, F from 1 to 2 and both weight tables, with a pulse of 0.175 cycle per sample and a
+       width of 3.6 samples. Each target lies just above a segment boundary, where the aperture
+       steps up, on a line or between lines. Every word is checked against the model. Every
+       envelope peak lies more than 1 sample from its target, and one more than 1 line, so the
+       case fails and is listed as a known issue.
    * - ``error_read_mid_band``, ``error_read_first_window``, ``error_write``, ``error_abort``
      - Each error or abort, then a queued job that runs clean and bit-exact
    * - ``collide_push_start``, ``collide_completion``, ``collide_abort_finish``,
