@@ -4,7 +4,9 @@
 A case is a JSON object with these keys:
 
   seed        integer seed of every random choice
-  testbench   {"latency": cycles, "write_latency": cycles, "stall": percent}, all optional
+  testbench   {"latency": cycles, "write_latency": cycles, "stall": percent, "clocked_start":
+              edges}, all optional. With clocked_start the clock runs with rst_n high for that
+              many edges from the random start state before the power-on reset.
   size        "full" for a case that needs the full build, which runs in Verilator only. Every
               other case is generated for the build that --sizes names.
   description why the case runs at full size, or anything else worth knowing about it
@@ -646,6 +648,11 @@ def generate(case_path, out):
 
     # Program
     script = Script()
+    if "clocked_start" in bench:
+        edges = bench["clocked_start"]
+        if not isinstance(edges, int) or edges < 1:
+            raise CaseError(f"clocked_start must be a positive number of edges, not {edges!r}")
+        script.emit("clocked_start", edges)
     script.emit("latency", latency)
     script.emit("stall", stall)
     if "write_latency" in bench:

@@ -101,6 +101,7 @@ package pst_tb_pkg;
     bit reset_enable;
     longint unsigned reset_at_cycle;
     int reset_cycles = 5;
+    int clocked_start;
     longint unsigned timeout_cycles;
     bit irq_check;
     bit pop_at_end;
@@ -183,6 +184,7 @@ package pst_tb_pkg;
             reset_at_cycle = value;
           end
           "reset_cycles": reset_cycles = int'(value);
+          "clocked_start": clocked_start = int'(value);
           "timeout_cycles": timeout_cycles = value;
           "irq_check": irq_check = value != 0;
           "pop_at_end": pop_at_end = value != 0;
@@ -203,6 +205,7 @@ package pst_tb_pkg;
       if (write_latency < 1) write_latency = 1;
       if (stall_percent > 95) stall_percent = 95;
       if (reset_cycles < 1) reset_cycles = 1;
+      if (clocked_start < 0) tb_fail("tb.cfg: clocked_start must not be negative");
       if (long_stall_channels != 0 && (long_stall_cycles < 1 || long_stall_period <= long_stall_cycles))
         tb_fail("tb.cfg: long stalls need a length and a longer period");
     endfunction

@@ -6,6 +6,7 @@ module tb_top;
   localparam int RESET_CYCLES = 5;
   localparam int DRAIN_CYCLES = 200;
   localparam int QUIET_CYCLES = 2000;
+  localparam int START_IDLE_CYCLES = 200;
 
   logic clk = 0;
   logic rst_n = 1;
@@ -30,16 +31,22 @@ module tb_top;
 
   // Assertions stay off until one rising edge in reset has cleared the random start state. The
   // internal reset can start low without an edge, and its flops then clear only on that edge.
+  // With clocked_start the clock runs with rst_n high first, and the assertions wait for the
+  // release. The configuration is read at time 0, before either block looks at it.
   initial begin
     $assertoff;
-    #1 rst_n = 0;
+    #1;
+    if (config_h.clocked_start == 0) rst_n = 0;
     #1 forever #1 clk = ~clk;
   end
 
   initial begin
-    @(posedge clk);
-    @(negedge clk);
-    $asserton;
+    #1;
+    if (config_h.clocked_start == 0) begin
+      @(posedge clk);
+      @(negedge clk);
+      $asserton;
+    end
   end
 
   `include "pst_tb_harness.svh"
@@ -711,12 +718,13 @@ module tb_top;
 
   // Address rules the port checker leaves out: AWVALID drops for a cycle after each handshake, and
   // after an error response no address is offered for the first time more than two cycles later
-  // until the next job starts.
+  // until the next job starts. They apply from the first reset on.
   localparam int ABORT_OFFER_CYCLES = 2;
   logic ar_offered_q;
   logic aw_offered_q;
   logic aw_handshake_q;
   bit error_open;
+  bit address_rules_on = 0;
   longint unsigned error_response_cycle;
 
   always @(posedge clk or negedge rst_n) begin
@@ -725,7 +733,8 @@ module tb_top;
       aw_offered_q   <= 0;
       aw_handshake_q <= 0;
       error_open = 0;
-    end else begin
+      address_rules_on = 1;
+    end else if (address_rules_on) begin
       if (aw_handshake_q && axi_awvalid)
         tb_fail($sformatf("AWVALID high at %h in the cycle after a handshake", axi_awaddr));
       if (error_open && tb_cycle > error_response_cycle + ABORT_OFFER_CYCLES) begin
@@ -1117,6 +1126,23 @@ module tb_top;
     write_irq_checked(REG_IRQ_STATUS, 32'h4, 4'hF, status, 3'b000, "W1C of the refusal");
   endtask
 
+  // Power-on from a random state with the clock running: rst_n high for clocked_start edges, then
+  // a reset, the assertions on from the release, and the block idle before the first access
+  task automatic clocked_power_on();
+    repeat (config_h.clocked_start) @(posedge clk);
+    tb_info($sformatf("reset asserted after %0d clock edges from the random start state",
+                      config_h.clocked_start));
+    @(negedge clk);
+    rst_n = 0;
+    @(posedge clk);
+    scoreboard.reset_applied();
+    repeat (RESET_CYCLES - 1) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1;
+    $asserton;
+    repeat (START_IDLE_CYCLES) @(posedge clk);
+  endtask
+
   task automatic reset_process();
     while (tb_cycle < config_h.reset_at_cycle || !era_started) @(posedge clk);
     tb_info({"reset asserted. ", u_memory.pending()});
@@ -1175,9 +1201,13 @@ module tb_top;
     idle_limit = 20_000 + 16 * longint'(config_h.read_latency + config_h.write_latency);
     u_memory.attach(config_h, memory, scoreboard);
 
-    // Power-on reset, with the same first access as after any reset
-    @(posedge clk);
-    apply_reset(RESET_CYCLES);
+    // Power-on reset. The usual one has the same first access as after any reset.
+    if (config_h.clocked_start != 0) begin
+      clocked_power_on();
+    end else begin
+      @(posedge clk);
+      apply_reset(RESET_CYCLES);
+    end
     register_check();
 
     if (config_h.reset_enable) begin

@@ -84,6 +84,8 @@ module pst_bf_tb_axi_memory
   bit beat_error;
   int unsigned random_state = 0;
   bit seeded = 0;
+  // Before the first reset the design runs from its random start state, so nothing is taken
+  bit reset_seen = 0;
   int read_bursts = 0;
   int write_bursts = 0;
   int read_errors_given = 0;
@@ -212,7 +214,8 @@ module pst_bf_tb_axi_memory
       release_held = 0;
       held_ready = 0;
       held_presented <= 0;
-    end else begin
+      reset_seen = 1;
+    end else if (reset_seen) begin
       cycle++;
 
       // Handshakes of the cycle that ends here

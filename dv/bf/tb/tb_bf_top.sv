@@ -13,6 +13,7 @@ module tb_bf_top
   localparam int HALF_PERIOD = 5;
   localparam int POWER_ON_RESET_CYCLES = 8;
   localparam int FIRST_ACCESS_RESET_CYCLES = 4;
+  localparam int START_IDLE_CYCLES = 200;
   localparam longint unsigned WATCHDOG_CYCLES = 200_000;
   localparam logic [9:0] REG_CONTROL = 10'h008;
   localparam longint AIM_LEAD_CYCLES = 4;
@@ -81,6 +82,8 @@ module tb_bf_top
   string command_text = "none";
   int command_number = 0;
   longint unsigned last_token_cycles = 0;
+  longint unsigned clocked_start = 0;
+  bit reset_seen = 0;
 
   // Port events for aimed accesses
   logic arvalid_q = 0;
@@ -115,17 +118,23 @@ module tb_bf_top
   bit start_known = 0;
 
   // Random start: rst_n falls at time 1, so every asynchronous reset sees an edge, and the
-  // assertions wait for one rising clock edge in reset
+  // assertions wait for one rising clock edge in reset. A script that begins with clocked_start
+  // runs the clock with rst_n high first, and the assertions wait for the release. The script is
+  // read at time 0, before either block looks at it.
   initial begin
     $assertoff;
-    #1 rst_n = 0;
+    #1;
+    if (clocked_start == 0) rst_n = 0;
     forever #HALF_PERIOD clk = ~clk;
   end
 
   initial begin
-    @(posedge clk);
-    @(negedge clk);
-    $asserton;
+    #1;
+    if (clocked_start == 0) begin
+      @(posedge clk);
+      @(negedge clk);
+      $asserton;
+    end
   end
 
   pst_bf_top #(
@@ -300,7 +309,7 @@ module tb_bf_top
   // Every read and write address in handshake order, with each posted completion and each reset,
   // for the checker's traffic rules
   function automatic void log_traffic();
-    if (traffic_fd == 0) return;
+    if (traffic_fd == 0 || !reset_seen) return;
     if (axi_arvalid === 1'b1 && axi_arready === 1'b1)
       $fdisplay(traffic_fd, "ar %h %0d %0d", axi_araddr, axi_arlen, tb_cycle);
     if (axi_awvalid === 1'b1 && axi_awready === 1'b1)
@@ -311,9 +320,18 @@ module tb_bf_top
     end
   endfunction
 
+  // The probe counts from the first reset on, so what it saw of the random start state is dropped
   always @(negedge rst_n) begin
     if (traffic_fd != 0) $fdisplay(traffic_fd, "reset %0d", tb_cycle);
     read_error_seen = 0;
+    if (!reset_seen) begin
+      pst_bf_probe_pkg::token_cycles = 0;
+      pst_bf_probe_pkg::completions = 0;
+      last_token_cycles = 0;
+      completions_logged = 0;
+      completions_seen = 0;
+    end
+    reset_seen = 1;
   end
 
   // A new read burst is one presented after a cycle with ARVALID low or with an AR handshake
@@ -395,6 +413,22 @@ module tb_bf_top
     for (longint unsigned i = 0; i < cycles; i++) @(posedge clk);
     random_phase();
     rst_n = 1;
+  endtask
+
+  // Power-on from a random state with the clock running: rst_n high for clocked_start edges, then
+  // a reset, the assertions on from the release, and the block idle before the script's first
+  // step
+  task automatic clocked_power_on();
+    for (longint unsigned i = 0; i < clocked_start; i++) @(posedge clk);
+    tb_info($sformatf("reset asserted after %0d clock edges from the random start state",
+                      clocked_start));
+    @(negedge clk);
+    rst_n = 0;
+    for (int i = 0; i < POWER_ON_RESET_CYCLES; i++) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1;
+    $asserton;
+    for (int i = 0; i < START_IDLE_CYCLES; i++) @(posedge clk);
   endtask
 
   task automatic reset_then_first_access();
@@ -933,6 +967,7 @@ module tb_bf_top
         expect_arguments(tokens, 0);
         finished = 1;
       end
+      "clocked_start": script_fail("clocked_start must be the first line of the script");
       default: script_fail("unknown command");
     endcase
     tb_progress();
@@ -956,6 +991,18 @@ module tb_bf_top
     memory_h.load({dir, "/memory.hex"});
     u_memory.memory_h = memory_h;
     load_script({dir, "/script.txt"});
+    if (script_lines.size() != 0) begin
+      tokens = split(script_lines[0]);
+      if (tokens[0] == "clocked_start") begin
+        command_text   = "clocked_start";
+        command_number = script_numbers[0];
+        expect_arguments(tokens, 1);
+        clocked_start = decimal_argument(tokens, 1);
+        if (clocked_start == 0) script_fail("clocked_start needs at least one edge");
+        void'(script_lines.pop_front());
+        void'(script_numbers.pop_front());
+      end
+    end
     completions_fd = $fopen({dir, "/completions.txt"}, "w");
     timing_fd = $fopen({dir, "/timing.txt"}, "w");
     traffic_fd = $fopen({dir, "/traffic.txt"}, "w");
@@ -963,9 +1010,13 @@ module tb_bf_top
       tb_fail({"cannot write the results into ", dir});
 
     // Power-on reset
-    repeat (POWER_ON_RESET_CYCLES) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1;
+    if (clocked_start != 0) begin
+      clocked_power_on();
+    end else begin
+      repeat (POWER_ON_RESET_CYCLES) @(posedge clk);
+      @(negedge clk);
+      rst_n = 1;
+    end
     tb_progress();
 
     finished = 0;
