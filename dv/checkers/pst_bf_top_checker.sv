@@ -1,11 +1,18 @@
 // Port rules of pst_bf_top and the sequencer probe
 
 // Counts shared between the bound modules and the testbench. The files import no design package,
-// so they also compile where the beamformer is absent.
+// so they also compile where the beamformer is absent. The testbench clears the counts at the first
+// reset, so the design's random start state adds nothing to them.
 package pst_bf_probe_pkg;
-  longint unsigned token_cycles = 0;
-  longint unsigned completions = 0;
-  int unsigned assertion_failures = 0;
+  longint unsigned token_cycles;
+  longint unsigned completions;
+  int unsigned assertion_failures;
+
+  function automatic void restart();
+    token_cycles = 0;
+    completions = 0;
+    assertion_failures = 0;
+  endfunction
 
   function automatic void failed(string message);
     assertion_failures++;

@@ -102,16 +102,19 @@ module pst_bf_wdma_checker #(
   // Reference bookkeeping
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_pending_q <= 1'b0;
-      job_seen_q   <= 1'b0;
-      job_bands_q  <= 0;
-      stopped_q    <= 1'b0;
-      error_seen_q <= 1'b0;
-      released_q   <= 1'b0;
-      aw_count_q   <= 0;
-      w_done_q     <= 0;
-      b_count_q    <= 0;
-      w_beat_q     <= 0;
+      aw_pending_q  <= 1'b0;
+      job_seen_q    <= 1'b0;
+      job_bands_q   <= 0;
+      next_band_q   <= 0;
+      next_line_q   <= 0;
+      next_offset_q <= 0;
+      stopped_q     <= 1'b0;
+      error_seen_q  <= 1'b0;
+      released_q    <= 1'b0;
+      aw_count_q    <= 0;
+      w_done_q      <= 0;
+      b_count_q     <= 0;
+      w_beat_q      <= 0;
       segment_seen_q.delete();
     end else begin
       released_q   <= 1'b1;

@@ -19,11 +19,13 @@ bind pst_norm pst_norm_checker #(
     .ek_zero_s6     (ek_zero_s[6])
 );
 
-// Step-by-step check of every lane
+// Step-by-step check of every lane. The lane has no reset port, so the checker takes the reset of
+// pst_norm by an upward reference.
 bind pst_norm_lane pst_norm_lane_checker #(
     .WINDOW_SIZE(WINDOW_SIZE)
 ) u_pst_norm_lane_checker (
     .clk                  (clk),
+    .rst_n                (pst_norm.rst_n),
     .norm_lane_enable     (norm_lane_enable),
     .norm_lane_sks        (norm_lane_sks),
     .norm_lane_ss         (norm_lane_ss),

@@ -155,6 +155,7 @@ module pst_norm_lane_checker #(
     parameter int unsigned WINDOW_SIZE = 120
 ) (
     input logic                                    clk,
+    input logic                                    rst_n,
     input logic        [pst_pkg::NORM_LATENCY-1:0] norm_lane_enable,
     input logic signed [       pst_pkg::SKS_W-1:0] norm_lane_sks,
     input logic signed [       pst_pkg::SUM_W-1:0] norm_lane_ss,
@@ -230,12 +231,9 @@ module pst_norm_lane_checker #(
     return negative ? -v : v;
   endfunction
 
-  localparam int unsigned WARM_UP = 32;
-
-  // The lane has no reset, so the checks wait until every $past below has a real history
-  int unsigned warm_q = 0;
-  logic        warm;
-
+  // The lane has no reset, so its checks take the reset of pst_norm. The stage enables past the
+  // first are flops of that reset, so an enable of stage k means that a beat entered the lane k
+  // cycles before and after the reset, and no $past below reaches back further than that.
   wide_t       ek;
   wide_t       es;
   wide_t       product;
@@ -251,14 +249,6 @@ module pst_norm_lane_checker #(
   wide_t       root_expected;
   wide_t       scale_expected;
   wide_t       lane_expected;
-
-  always_ff @(posedge clk) begin
-    if (warm_q < WARM_UP) begin
-      warm_q <= warm_q + 1;
-    end
-  end
-
-  assign warm = warm_q >= WARM_UP;
 
   // Quantities of the definition, each from the registers of one stage
   assign num_expected = wide_t'(WINDOW_SIZE) * wide_t'(norm_lane_sks)
@@ -282,14 +272,14 @@ module pst_norm_lane_checker #(
   assign lane_expected = lane_value(magnitude, num_s6[NUM_W-1], ek, es);
 
   a_num :
-  assert property (@(posedge clk) disable iff (!warm) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
       norm_lane_enable[4]
   ) |-> num_s5 == NUM_W'($past(
       num_expected, 5
   )));
 
   a_energy :
-  assert property (@(posedge clk) disable iff (!warm) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
       norm_lane_enable[5]
   ) |-> es_zero_s6 == ($past(
       es_expected, 6
@@ -298,14 +288,14 @@ module pst_norm_lane_checker #(
   ) && es_mantissa_s6[ENERGY_W-1])));
 
   a_magnitude :
-  assert property (@(posedge clk) disable iff (!warm) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
       norm_lane_enable[6]
   ) |-> magnitude_s7 == 37'($past(
       magnitude
   )));
 
   a_numerator :
-  assert property (@(posedge clk) disable iff (!warm) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
       norm_lane_enable[7]
   ) && $past(
       magnitude_s7
@@ -315,14 +305,14 @@ module pst_norm_lane_checker #(
 
   // The two rows of the split energy product add up to the whole product of the mantissas
   a_energy_rows :
-  assert property (@(posedge clk) disable iff (!warm) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
       norm_lane_enable[7]
   ) |-> 72'(wide_t'(energy_row_s8[0]) + wide_t'(energy_row_s8[1])) == 72'($past(
       mantissa_product, 2
   )));
 
   a_normalized_product :
-  assert property (@(posedge clk) disable iff (!warm) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
       norm_lane_enable[9]
   ) && $past(
       nonzero, 4
@@ -331,7 +321,7 @@ module pst_norm_lane_checker #(
   )));
 
   a_seed :
-  assert property (@(posedge clk) disable iff (!warm) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
       norm_lane_enable[11]
   ) && $past(
       nonzero, 6
@@ -340,7 +330,7 @@ module pst_norm_lane_checker #(
   )) && seed_s12[RSQRT_W-1]);
 
   a_newton_t :
-  assert property (@(posedge clk) disable iff (!warm) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
       norm_lane_enable[18]
   ) && $past(
       nonzero, 13
@@ -349,7 +339,7 @@ module pst_norm_lane_checker #(
   )));
 
   a_newton_root :
-  assert property (@(posedge clk) disable iff (!warm) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
       norm_lane_enable[21]
   ) && $past(
       nonzero, 16
@@ -358,7 +348,7 @@ module pst_norm_lane_checker #(
   )));
 
   a_scale :
-  assert property (@(posedge clk) disable iff (!warm) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
       norm_lane_enable[23]
   ) && $past(
       nonzero, 18
@@ -367,7 +357,7 @@ module pst_norm_lane_checker #(
   )));
 
   a_lane_value :
-  assert property (@(posedge clk) disable iff (!warm) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
       norm_lane_enable[25]
   ) |-> lane_norm_value_s26 == LANE_W'($past(
       lane_expected, 20

@@ -325,8 +325,7 @@ module tb_bf_top
     if (traffic_fd != 0) $fdisplay(traffic_fd, "reset %0d", tb_cycle);
     read_error_seen = 0;
     if (!reset_seen) begin
-      pst_bf_probe_pkg::token_cycles = 0;
-      pst_bf_probe_pkg::completions = 0;
+      pst_bf_probe_pkg::restart();
       last_token_cycles = 0;
       completions_logged = 0;
       completions_seen = 0;
