@@ -28,6 +28,15 @@ a prefix of them for a job that ends in error or abort. A read outside the recor
 twice or out of order, or a segment written out of turn then fails the case even where the output
 is right.
 
+The design starts from a random state. The testbench takes ``rst_n`` low at time 1, so every
+asynchronous reset sees an edge, holds it for 8 clock edges and turns the assertions on after the
+first of them. A case with ``clocked_start`` in its testbench settings starts its script with
+``clocked_start N`` instead. The clock then runs with ``rst_n`` high for N edges before the same
+reset, the assertions are turned on at its release, and the block is idle for 200 cycles before
+the script goes on. The memory takes no handshake and the sequencer probe counts nothing before
+the first reset. Every checker takes its state from the reset of the module it is bound to, and
+the walk's checker from the lane's reset, because the walk has none.
+
 In every case the testbench also fails a ``COMPLETION``, ``COMPLETION_OVERFLOW`` or
 ``COMPLETION_SATURATED`` read with a bit set outside its fields, and a new read burst presented
 from the second cycle after a read error until the job's completion is posted.
@@ -287,6 +296,12 @@ Cases
      - Reset with read bursts in flight, with write bursts in flight, and with a full completion
        queue and a waiting job. Each time the first access after ``rst_n`` rises writes a
        register of the next job, which is pushed right after and runs bit-exact.
+   * - ``reset_clocked_start``
+     - The clock runs from the random start state with ``rst_n`` high for three edges
+       (``clocked_start``) before the power-on reset. The assertions are on from the reset's
+       release, the block is idle for 200 cycles, and then a job of two angles must run bit-exact
+       with its traffic checked. Every checker must take its state from the reset, so a flag or
+       a copy that kept what the random state gave it fails here.
    * - ``backpressure``
      - Stalls on every channel, 200-cycle read latency and slow write responses over three bands
        (the last one short) and two angles

@@ -244,14 +244,17 @@ figure rather than an event, the check script's figure stands in for the cover p
        reset get no completion. With ``reset_write_first`` that first access is a write to
        ``TAG``, which must complete in its third access cycle and take effect.
      - ``reset_mid_traffic``, ``cov_reset_reads``, ``reset_mid_write``, ``reset_mid_abort``,
-       ``reset_one_cycle``, every case at power-on, ``queue_full_restage`` (write)
+       ``reset_one_cycle``, every case at power-on but ``reset_clocked_start``,
+       ``queue_full_restage`` (write)
      - ``c_reset_mid_job``, ``c_reset_with_reads``, ``c_reset_with_writes``,
        ``c_reset_while_aborting``, ``c_access_in_reset_release``
    * - Random start state
-     - Design flops start random before the first reset
-     - ``random_init`` and every run (simulator options in the Makefile)
+     - Design flops start random before the first reset. In ``reset_clocked_start`` the clock
+       runs with ``rst_n`` high for three edges first (``clocked_start``), the assertions are on
+       from the reset's release, and after 200 idle cycles the job must be bit-exact.
+     - ``random_init``, ``reset_clocked_start`` and every run (simulator options in the Makefile)
      - None. The start state is not visible at the ports, and the assertions are on from the
-       first edge in reset.
+       first edge in reset, or from the release with ``clocked_start``.
    * - Throughput
      - ``cycles_total`` over four full frame pairs
      - ``throughput_full``
@@ -386,6 +389,9 @@ Port assertions
 
 Assertions are switched on after the first clock edge in reset. With a random start state the
 internal reset can begin low without an edge, and its flops are then cleared only by that edge.
+Every checker takes its state from the reset of the module it is bound to, or of the enclosing
+unit where that module has none, and none relies on an initial value. The testbench's own port
+rules and its memory start at the first reset.
 
 Cover points
 ------------
@@ -601,9 +607,10 @@ Settings
 
 ``tb.cfg`` takes the keys listed with the file formats, and in addition ``pop_at_end`` (hold
 completions until the completion queue is full) and ``random_init`` (noted by the testbench, the
-random start state itself is a simulator option), and ``reset_cycles`` (clock edges that the
-mid-traffic reset lasts, 5 unless given). The keys below replace the usual pusher and
-collector.
+random start state itself is a simulator option), ``reset_cycles`` (clock edges that the
+mid-traffic reset lasts, 5 unless given) and ``clocked_start`` (clock edges with ``rst_n`` high
+before the power-on reset, which then lasts 5 edges and is followed by 200 idle cycles). The keys
+below replace the usual pusher and collector.
 
 .. list-table::
    :header-rows: 1
