@@ -119,7 +119,7 @@ whose load stood between 5 and 20, so they are upper bounds.
 |---|---|---|
 | Beamformer model, 128 elements, the lane as a block at -O2 | 378 s (flat at -O1: 1,107 s) | `make test` |
 | Full-size case `throughput` on it, 499,865 cycles per frame | 1,548 s (flat at -O1: 4,939 s, at a load near 20) | `make test` |
-| Full-size cases `full_eight_angles`, `full_one_angle`, `accuracy_targets` and `geom_far_lateral` on it | 662, 88, 24 and 10 s (flat at -O1: 1,593, 287, 96 and 38 s) | `make test` |
+| Full-size cases `full_eight_angles`, `full_one_angle`, `accuracy_targets`, `geom_far_lateral` and `accuracy_shallow` on it | 662, 88, 24, 10 and 16 s (flat at -O1: 1,593, 287, 96 and 38 s) | `make test` |
 | Tracker model for run time, and `throughput_full` on it | 797 s and 933 s | `make test` |
 | Tracker top model with coverage, split and at -O1 | 457 s (the plain build at -Os took 583 s) | `make test` |
 | Tracker unit models with coverage, split and at -O1: norm and peak, corr with its test | 158 s and 152 s (at -Os: 1,755 s and 210 s) | `make test` |
@@ -227,8 +227,10 @@ Each line gives the issue and its reason. Tests that fail but stay in the suite 
   nearly this RTL without the read manager's last change read -64.8 ps and +7.6 ps at its
   burst-info push, which now starts from flops of its own. No timing exception is used apart from
   the reset paths.
-- The NCC lanes' four added stages make one drain loop of an array (lanes, peak unit and their
-  handshake) 124 cycles against 120 per point, as the interface specification states.
+- The bound on one drain loop of an array (lanes, peak unit and their handshake) is 124 cycles,
+  more than the 120 cycles of a point, because the peak unit's ready bound is 96 cycles. In steady
+  state the peak unit is ready 65 cycles after a point's first beat and the loop takes 93 cycles,
+  so the arrays keep their rate (`unit/normpeak` prints both figures).
 - The array sum proofs leave the multiplier's arithmetic out, because every PE's product register
   is a free value in them. The corr unit test runs a free-running PE through all 2^24 operand
   pairs, and a proof ties the array's gated PEs to that PE. A direct proof of the 12 by 12
@@ -254,16 +256,13 @@ Each line gives the issue and its reason. Tests that fail but stay in the suite 
   backpressure never occurs because the band always takes fill beats, and write response
   backpressure never occurs because `pst_wdma` holds BREADY high.
 - In the tracker's testbench an access started while reset is asserted can overlap the ID read
-  that follows the reset, and the driver then allows it the wait states of that read. The
-  specification gives no wait states for an access set up during reset, so this is the testbench's
-  own rule.
+  that follows the reset. The driver then checks only that its wait states end by the second cycle
+  after the release, not the exact cycle in which the specification takes such an access.
 - The interface specification states the record latency bound (1,024 cycles) and the dispatch
   gap bound (4,096 cycles) in terms of the read and write response times only. Nothing limits how
   long the AR, AW or W channel is held off, and the latency checker does not excuse such stalls,
   so a very long address or write data stall would break the bound as written. With each channel
   held for 300 cycles in every 2,500 (`stalls_long`) the bounds still hold with a wide margin.
-- The specification does not say whether an access set up while reset is still asserted takes
-  effect. The design applies such a write, and `queue_full_restage` checks that it does.
 - `make coverage` checks that each cover point is hit by some test, not by the cases that the test
   plan names for it. `err_awready_low` would pass even if its read error never met a stalled write
   address, which only its cover point shows.
@@ -332,7 +331,7 @@ full size outside CI, `make pnr` lays out its units, and `make bf-mutants` runs 
 | Cycles per compounded frame, throughput geometry (192 x 2,048, 128 elements, 5 angles), four frames, 200-cycle read latency, 25 % stalls | 499,865 (1,150 frames per second) | at most 821,000 | `make test` (case `throughput`) |
 | Lane utilization over the four frames | 98.3 % | at least 90 % | `make test` (case `throughput`) |
 | Output words equal to the model, every case that completes | all | all | `make test` |
-| Point target envelope peak against its position | within 0.53 line and 0.5 sample | within 1 line and 1 sample | `make test` (cases `full_one_angle`, `accuracy_targets`) |
+| Point target envelope peak against its position, refined by a parabola on both axes | within 4.19 lines and 2.96 samples over the shallow targets of `accuracy_shallow` (z0 of 16 samples, a known issue), within 0.34 line and 0.13 sample over the deeper targets of `full_one_angle` and `accuracy_targets` | within 1 line and 1 sample | `make test` (cases `accuracy_shallow`, `full_one_angle`, `accuracy_targets`) |
 | RMS difference from the double-precision delay-and-sum | 0.048 % and 0.063 % of the frame's peak | at most 1 % | `make test` (cases `full_one_angle`, `accuracy_targets`) |
 | Worst negative slack at the slow corner, 575 MHz, full size, the top with the lanes as timing models | -232.7 ps (total -15.1 ns), in the seed unit's aperture and offset squares and the sequencer's transmit setup | 0 | `make bf-synth` |
 | Worst slack of the lane alone at the slow corner, full size | +19.8 ps (total 0) | 0 or more | `make bf-synth` |
@@ -346,7 +345,7 @@ full size outside CI, `make pnr` lays out its units, and `make bf-mutants` runs 
 | Bit-exact case and reset from X on the reduced top's netlist | pass | pass | `make pnr` (`bf-pnr-gate`) |
 | RTL line and branch coverage on the 16-element build | lines 2,189 of 2,226 (98.3 %), branches 2,108 of 2,148 (98.1 %), 38 cover points all hit | at least 90 % | `make coverage` |
 | Mutants, 30 drawn lines across the units | 27 killed, 1 proved equivalent by eqy (b01), 2 waived (b02, b19) | every one killed or proved equivalent, at most 2 waived | `make bf-mutants` |
-| Proofs at the small size | write order and once per segment over two groups and two bands with aborts and errors, completion queue never written full and nothing lost, read bursts paired and at most 16 outstanding with no address after an error, compound sums and read after write in the accumulator, walk equal to the rounded root (full width), push range check, half ownership with the token cadence and refill time, the lane's token-to-product latency, the sum unit's product-to-write latency and the seed unit's delivery window | pass | `make formal` |
+| Proofs at the small size | write order and once per segment over two groups and two bands with aborts and errors, completion queue never written full and nothing lost, read bursts paired and at most 16 outstanding with no address after an error, compound sums and read after write in the accumulator, walk equal to the rounded root (full width), push range check, half ownership with the token cadence and refill time, no lane word read in flight when a completion is posted, the lane's token-to-product latency, the sum unit's product-to-write latency and the seed unit's delivery window | pass | `make formal` |
 
 The synthesis rows come from one run of `make bf-synth` on this RTL, which synthesizes the lane once
 and then the rest of the top with the 128 lanes as instances of the lane's timing model. The
@@ -381,6 +380,18 @@ point and mutant passes. The known issues hold no data corruption, no hang and n
 
 ### Known issues
 
+- Point targets at shallow depth miss the accuracy target of 1 line and 1 sample. The apodization
+  takes its depth from the first sample of each 16-sample segment, as the interface specification
+  gives it (Arithmetic, Apodization), so the aperture and the gain step up at every segment
+  boundary. Where the aperture is small the step is large, and a target just above a boundary gets
+  a second envelope maximum just below it, which can be the larger. The case `accuracy_shallow`
+  (z0 of 16 samples, F from 1 to 2, element and line pitch of 1 sample, a pulse of 0.175 cycles
+  per sample) measures peaks up to 2.96 samples and 4.19 lines from their targets, with every
+  output word equal to the model, and is listed in `dv/known_issues.txt`. Its targets were chosen
+  as the worst points of a search of the model over z0 from 16 to 128 samples, target depths,
+  lateral positions on and between lines, F from 1 to 2, two weight tables and element pitches of
+  1 and 2 samples, which found misses for z0 up to 40 samples. The search is not part of the
+  tests.
 - Timing at 575 MHz is not met in `make bf-synth`: the rest of the top has -232.7 ps worst slack and
   -15.1 ns in total, with the lanes timed by their model. The ten worst endpoints are the seed
   unit's aperture products (`fnum_g1` to `aperture_s25`, -232.7 to -129.2 ps), its offset squares
