@@ -114,6 +114,14 @@ module pst_tb_axi_memory
   bit r_long;
   bit b_long;
 
+  // One hold of ARREADY, or of AWREADY and WREADY together, and the longest run of each READY
+  // low against its VALID (AR, AW, W)
+  longint unsigned read_hold_end;
+  longint unsigned write_hold_end;
+  bit write_held;
+  longint unsigned ready_wait[3];
+  longint unsigned ready_wait_max[3];
+
   // With final_hold the last response of a clean job waits until final_release, which the
   // collector sets, so that it can place a pop on the clock edge of the job's completion
   bit final_hold;
@@ -173,6 +181,28 @@ module pst_tb_axi_memory
     return 1;
   endfunction
 
+  // The hold is armed once read_hold_burst read bursts have been taken (writes: from the start).
+  // READY is low from then on, because an address may rise for the cycle of its handshake only, and
+  // the hold runs its length from the first address that waits. The address taken in the cycle
+  // that armed the hold does not start it.
+  function automatic bit read_hold();
+    if (config_h.read_hold_cycles == 0 || reads_accepted < config_h.read_hold_burst) return 0;
+    if (read_hold_end == 0) begin
+      if (!(axi_arvalid && !axi_arready)) return 1;
+      read_hold_end = tb_cycle + longint'(config_h.read_hold_cycles);
+    end
+    return tb_cycle + 1 < read_hold_end;
+  endfunction
+
+  function automatic bit write_hold();
+    if (config_h.write_hold_cycles == 0) return 0;
+    if (write_hold_end == 0) begin
+      if (!(axi_awvalid && !axi_awready)) return 1;
+      write_hold_end = tb_cycle + longint'(config_h.write_hold_cycles);
+    end
+    return tb_cycle + 1 < write_hold_end;
+  endfunction
+
   function automatic bit read_mid_burst();
     for (int i = 0; i < 2; i++) begin
       pst_tb_burst burst = read_head(i);
@@ -188,6 +218,12 @@ module pst_tb_axi_memory
       if ((config_h.long_stall_channels & (1 << c)) != 0 && stall_hits[c] == 0)
         tb_fail($sformatf("no long stall of %s met a pending transfer (%0d started)", names[c],
                           stalls_started[c]));
+    if (config_h.read_hold_cycles > 0 && ready_wait_max[0] < longint'(config_h.read_hold_cycles))
+      tb_fail($sformatf("ARREADY held against an address for %0d cycles, not %0d", ready_wait_max[0],
+                        config_h.read_hold_cycles));
+    if (config_h.write_hold_cycles > 0 && ready_wait_max[1] < longint'(config_h.write_hold_cycles))
+      tb_fail($sformatf("AWREADY held against an address for %0d cycles, not %0d", ready_wait_max[1],
+                        config_h.write_hold_cycles));
     if (config_h.id_read_latency(0) != config_h.id_read_latency(1) && read_overtakes == 0)
       tb_fail("read latencies differ per ID, but no read burst overtook an older burst of the other ID");
     foreach (rerr_pending[i])
@@ -200,6 +236,8 @@ module pst_tb_axi_memory
              read_overtakes, stalls_started[0], stalls_started[1], stalls_started[2],
              stalls_started[3], stalls_started[4], stall_hits[0], stall_hits[1], stall_hits[2],
              stall_hits[3], stall_hits[4]);
+    $display("AXI memory: longest runs of ARREADY, AWREADY and WREADY low against a valid %0d %0d %0d",
+             ready_wait_max[0], ready_wait_max[1], ready_wait_max[2]);
   endfunction
 
   function automatic bit stall();
@@ -587,10 +625,17 @@ module pst_tb_axi_memory
       if (axi_wvalid && !axi_wready && tb_cycle < stall_until[3]) stall_hits[3]++;
       if (!axi_bvalid && tb_cycle < stall_until[4] && response_ready()) stall_hits[4]++;
 
+      // Runs of READY low against VALID
+      ready_wait[0] = axi_arvalid && !axi_arready ? ready_wait[0] + 1 : 0;
+      ready_wait[1] = axi_awvalid && !axi_awready ? ready_wait[1] + 1 : 0;
+      ready_wait[2] = axi_wvalid && !axi_wready ? ready_wait[2] + 1 : 0;
+      for (int c = 0; c < 3; c++) if (ready_wait[c] > ready_wait_max[c]) ready_wait_max[c] = ready_wait[c];
+
       // Next cycle
-      axi_arready <= !stall() && !arready_held() && !long_stall(0, axi_arvalid, 1);
-      axi_awready <= !stall() && !awready_held() && !long_stall(2, axi_awvalid, 1);
-      axi_wready  <= !stall() && !long_stall(3, axi_wvalid && w_mid_burst);
+      write_held = write_hold();
+      axi_arready <= !stall() && !arready_held() && !long_stall(0, axi_arvalid, 1) && !read_hold();
+      axi_awready <= !stall() && !awready_held() && !long_stall(2, axi_awvalid, 1) && !write_held;
+      axi_wready  <= !stall() && !long_stall(3, axi_wvalid && w_mid_burst) && !write_held;
       r_long = long_stall(1, read_mid_burst());
       b_long = long_stall(4, response_ready());
       drive_responses();
