@@ -630,11 +630,23 @@ Timing
 ------
 
 A point occupies an array for 120 cycles, and the two arrays together finish a point every 60
-cycles in steady state. When every read burst returns its last beat within 256 cycles of its
-address handshake and every write response returns within 256 cycles of the last data beat, each
-point's record is handed to the write side within 1,024 cycles of the point's dispatch, and each
-point is dispatched within 4,096 cycles of the previous one. The proofs at the reduced size check
-the same bounds with their own constants.
+cycles in steady state. Each point's record is handed to the write side within 1,024 cycles of the
+point's dispatch, and each point is dispatched within 4,096 cycles of the previous one, as long as
+the memory keeps to three bounds:
+
+* every read burst returns its last beat within 256 cycles of its address handshake;
+* every write response returns within 256 cycles of the last data beat;
+* ``axi_arready``, ``axi_awready`` and ``axi_wready`` each stay low against a valid for at most 16
+  cycles in a row.
+
+A cycle in which the memory is past one of these bounds counts toward neither bound, for every
+point in flight and for the gap between dispatches alike. Examples are the 257th cycle after a read
+burst's address handshake while its last beat is still due, and the 17th cycle of a write address
+waiting for ``axi_awready``. A held write fills the record buffer and stops the arrays and the
+dispatch behind it, and a held read leaves the band without the lines of the next point, so such a
+wait delays every point and not only the one whose transfer is late. With ``axi_awready`` and
+``axi_wready`` held low for 3,000 cycles against a write address, 16 of those cycles count and
+2,984 do not. The proofs at the reduced size check the same bounds with their own constants.
 
 Within this, ``pst_wdma`` takes a record within 8 + max(B + 2, R) + 15 R + 16 cycles, counted
 from the first cycle in which that record and every record of a lower index have been offered.
@@ -736,7 +748,7 @@ At the reduced size (a 2 by 3 array, a 3 by 2 kernel and B = 8) the proofs use L
 source takes a request within 4 cycles and sends a beat of every stream with lines outstanding at
 least every 4 cycles. The top-level tests check the record bound on every point and the dispatch
 bound on every point after the first of its job, and leave out of both counts the cycles in which
-a read burst or a write response is later than the 256 cycles above.
+the memory is past one of the three bounds above.
 
 Speckle test setting
 --------------------
