@@ -19,6 +19,8 @@ bind pst_top pst_latency_checker #(
     .axi_rready          (axi_rready),
     .axi_rid             (axi_rid),
     .axi_rlast           (axi_rlast),
+    .axi_awvalid         (axi_awvalid),
+    .axi_awready         (axi_awready),
     .axi_wvalid          (axi_wvalid),
     .axi_wready          (axi_wready),
     .axi_wlast           (axi_wlast),

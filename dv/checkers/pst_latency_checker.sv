@@ -1,8 +1,12 @@
 // End-to-end timing of pst_top: record latency from dispatch and the gap between dispatches
 //
-// The bounds hold only while the memory answers within the read and write response bounds, so a
-// cycle in which a read burst or a write response is overdue counts toward neither bound. Those
-// cycles are counted and printed at the end of the run with the largest latency and gap seen.
+// The bounds hold only while the memory answers within the read and write response bounds and
+// takes every address and write beat within HANDSHAKE_WAIT cycles of its VALID. A cycle in which a
+// read burst or a write response is overdue, or an address or write beat has waited longer, counts
+// toward neither bound. We excuse it for every point and for the gap alike, because a held write
+// fills the record buffer and stops the arrays and the dispatch behind it, and a held read starves
+// the band. Those cycles are counted and printed at the end of the run with the largest latency
+// and gap seen.
 // Reset is sampled by the clocked assertions as well as used by the model flops
 /* verilator lint_off SYNCASYNCNET */
 module pst_latency_checker #(
@@ -10,7 +14,8 @@ module pst_latency_checker #(
     parameter int unsigned RECORD_BOUND   = 1024,
     parameter int unsigned DISPATCH_BOUND = 4096,
     parameter int unsigned READ_RESPONSE  = 256,
-    parameter int unsigned WRITE_RESPONSE = 256
+    parameter int unsigned WRITE_RESPONSE = 256,
+    parameter int unsigned HANDSHAKE_WAIT = 16
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -29,6 +34,8 @@ module pst_latency_checker #(
     input logic                        axi_rready,
     input logic                 [AXI_ID_W-1:0] axi_rid,
     input logic                        axi_rlast,
+    input logic                        axi_awvalid,
+    input logic                        axi_awready,
     input logic                        axi_wvalid,
     input logic                        axi_wready,
     input logic                        axi_wlast,
@@ -57,6 +64,9 @@ module pst_latency_checker #(
   longint unsigned write_finished[$];
   logic            read_overdue;
   logic            write_overdue;
+  logic            held       [3];
+  longint unsigned held_run_q [3];
+  logic            handshake_late;
   logic            excused;
   slot_t           slot_q        [SLOTS];
   logic            dispatch      [2];
@@ -64,6 +74,7 @@ module pst_latency_checker #(
   logic            job_open_q;
   longint unsigned gap_q;
   longint unsigned excused_cycles_q;
+  longint unsigned late_cycles_q;
   longint unsigned records_checked_q;
   longint unsigned latency_max_q;
   longint unsigned gap_max_q;
@@ -80,15 +91,31 @@ module pst_latency_checker #(
                     && cycle_q > write_finished[0] + longint'(WRITE_RESPONSE);
   end
 
-  assign excused = read_overdue || write_overdue;
+  // Addresses and write beats waiting for READY, AR, AW and W
+  assign held[0] = axi_arvalid && !axi_arready;
+  assign held[1] = axi_awvalid && !axi_awready;
+  assign held[2] = axi_wvalid && !axi_wready;
+
+  always_comb begin
+    handshake_late = 1'b0;
+    for (int channel = 0; channel < 3; channel++) begin
+      if (held[channel] && held_run_q[channel] >= longint'(HANDSHAKE_WAIT)) handshake_late = 1'b1;
+    end
+  end
+
+  assign excused = read_overdue || write_overdue || handshake_late;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle_q <= 0;
       for (int id = 0; id < IDS; id++) read_issued[id].delete();
       write_finished.delete();
+      for (int channel = 0; channel < 3; channel++) held_run_q[channel] <= 0;
     end else begin
       cycle_q <= cycle_q + 1;
+      for (int channel = 0; channel < 3; channel++) begin
+        held_run_q[channel] <= held[channel] ? held_run_q[channel] + 1 : 0;
+      end
       if (axi_rvalid && axi_rready && axi_rlast && read_issued[axi_rid].size() != 0) begin
         void'(read_issued[axi_rid].pop_front());
       end
@@ -159,11 +186,13 @@ module pst_latency_checker #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       excused_cycles_q  <= 0;
+      late_cycles_q     <= 0;
       records_checked_q <= 0;
       latency_max_q     <= 0;
       gap_max_q         <= 0;
     end else begin
       if (excused) excused_cycles_q <= excused_cycles_q + 1;
+      if (handshake_late) late_cycles_q <= late_cycles_q + 1;
       for (int array = 0; array < 2; array++) begin
         if (handed[array] && slot_q[slot_of(peak_wdma_record[array].index)].busy) begin
           records_checked_q <= records_checked_q + 1;
@@ -177,9 +206,9 @@ module pst_latency_checker #(
   end
 
   final begin
-    $display("pst_latency_checker: %0d records within %0d cycles of dispatch, largest %0d; largest dispatch gap %0d of %0d; %0d cycles with the memory past its response bounds",
+    $display("pst_latency_checker: %0d records within %0d cycles of dispatch, largest %0d; largest dispatch gap %0d of %0d; %0d cycles excused, of which %0d with a transfer held off past %0d cycles",
              records_checked_q, RECORD_BOUND, latency_max_q, gap_max_q, DISPATCH_BOUND,
-             excused_cycles_q);
+             excused_cycles_q, late_cycles_q, HANDSHAKE_WAIT);
   end
 
   // Every record handed over belongs to a dispatched point
