@@ -438,6 +438,15 @@ module pst_band_checker
   // Idle
   // Dispatch progress, from the specification's timing bound between consecutive points
   int unsigned dispatch_gap_q;
+  logic        fill_wait;
+
+  // The next point waits on the read side when its lines are all requested, or a request waits for
+  // the read manager, and not yet all filled. The band cannot tell a held or late AXI read, which
+  // the bound leaves out, from a prompt one, so these cycles are not counted here. The top-level
+  // latency checker counts them against the memory's bounds.
+  assign fill_wait = !point_resident(2 * next_j_q, filled_q[1], filled_q[0])
+      && (point_resident(2 * next_j_q, requested_q[1], requested_q[0])
+          || band_rdma_req_valid && !rdma_band_req_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -447,7 +456,7 @@ module pst_band_checker
       // A beat with no array ready is a stall from downstream (slow write responses), which
       // the dispatch bound does not cover, so the count starts again
       dispatch_gap_q <= 0;
-    end else if (dispatch_gap_q <= DISPATCH_GAP) begin
+    end else if (dispatch_gap_q <= DISPATCH_GAP && !fill_wait) begin
       dispatch_gap_q <= dispatch_gap_q + 1;
     end
   end
