@@ -39,8 +39,8 @@ the model works from the frames as generated.
    * - ``dv/checkers/pst_top_checker.sv``
      - Port assertions, bound by ``dv/checkers/pst_top_bind.sv`` to the RTL and to a netlist
    * - ``dv/checkers/pst_latency_checker.sv``
-     - Record latency and dispatch gap, bound to internal nets of the RTL by
-       ``dv/checkers/pst_latency_bind.sv``
+     - Record latency and dispatch gap, without the cycles in which the memory is past its timing
+       bounds, bound to internal nets of the RTL by ``dv/checkers/pst_latency_bind.sv``
 
 Jobs are pushed in file order, writing only the staging registers that changed since the last
 push, so the retention of staging values is exercised on every case. A job the model expects to
@@ -225,6 +225,17 @@ figure rather than an event, the check script's figure stands in for the cover p
        stall never met a pending transfer.
      - ``stalls_long``
      - The memory's count of held cycles per channel
+   * - Handshakes held at and past their bound
+     - ``axi_arready``, ``axi_awready`` and ``axi_wready`` held low for runs of up to 16 cycles
+       against addresses and write beats with 100-cycle reads and 200-cycle write responses, so
+       the latency checker counts every cycle. Then ``axi_awready`` and ``axi_wready`` held low for
+       3,000 cycles from the first write address, and ``axi_arready`` for 10,000 cycles in the
+       middle of a job's reads, on an otherwise prompt memory. Records must be bit-exact, and both
+       latency bounds must hold with the cycles past the 16-cycle bound left out. The memory fails
+       the run when the held address waited fewer cycles than asked.
+     - ``stalls_handshake_bound``, ``stalls_write_hold``, ``stalls_read_hold``
+     - The memory's longest run of each READY low against a valid, and the latency checker's
+       count of excused cycles
    * - ``STATUS`` and ``RECORDS``
      - Active tag, aborting only for jobs expected to fail, ``RECORDS`` of the last job while
        idle, and of a running job never above the records answered OKAY so far. With
@@ -673,6 +684,12 @@ The memory takes these keys as well. An error line of the case file gives ``rerr
    * - ``long_stall_cycles``, ``long_stall_period``, ``long_stall_channels``
      - Length and period of the long stalls, and the channels that take them (bits 0 to 4 for
        AR, R, AW, W and B)
+   * - ``write_hold_cycles``
+     - ``axi_awready`` and ``axi_wready`` held low from the start until the first write address
+       waits, and for this many cycles from then
+   * - ``read_hold_cycles``, ``read_hold_burst``
+     - ``axi_arready`` held low once ``read_hold_burst`` read bursts have been taken, until a read
+       address waits, and for ``read_hold_cycles`` cycles from then
    * - ``arready_low_at_rerr``, ``awready_low_at_werr``
      - ``axi_arready`` held low from 16 cycles before the first listed read error is due, and that
        error beat held back until a read address waits, or ``axi_awready`` held low while the
