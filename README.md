@@ -157,7 +157,7 @@ versions are in `tools/README.rst`.
 | Largest peak NCC error against double precision | 1 LSB of Q1.15 | at most 2 LSB | `make test` (cases `accuracy`, `speckle_shifts`) |
 | Largest displacement error against a double-precision fit, peak NCC at least 0.3 | 0.00057 sample | at most 1/256 sample | `make test` (case `accuracy`) |
 | RMS axial error on speckle, shifts from -3 to +3 samples | 0.021 sample | at most 0.05 sample | `make test` (case `speckle_shifts`) |
-| Record latency from dispatch and dispatch gap, every point of every top-level case | largest 315 and 156 cycles | at most 1,024 and 4,096 cycles | `make test` |
+| Record latency from dispatch and dispatch gap, every point of every top-level case, without the cycles in which the memory is past its timing bounds | largest 315 and 189 cycles | at most 1,024 and 4,096 cycles | `make test` |
 | Worst negative slack at the slow corner, 575 MHz, full size | 0 (total 0), worst endpoint +58.5 ps | 0 | `make synth` |
 | Worst slack from an input port and to an output port, full size | +58.5 ps (`apb_paddr`) and +876.2 ps (`axi_wstrb`) | 0 or more | `make synth` |
 | Worst slack by synthesis's estimate of the layout, full size | +34 ps | 0 or more | `make synth` |
@@ -258,11 +258,12 @@ Each line gives the issue and its reason. Tests that fail but stay in the suite 
 - In the tracker's testbench an access started while reset is asserted can overlap the ID read
   that follows the reset. The driver then checks only that its wait states end by the second cycle
   after the release, not the exact cycle in which the specification takes such an access.
-- The interface specification states the record latency bound (1,024 cycles) and the dispatch
-  gap bound (4,096 cycles) in terms of the read and write response times only. Nothing limits how
-  long the AR, AW or W channel is held off, and the latency checker does not excuse such stalls,
-  so a very long address or write data stall would break the bound as written. With each channel
-  held for 300 cycles in every 2,500 (`stalls_long`) the bounds still hold with a wide margin.
+- The record and dispatch bounds hold while ARREADY, AWREADY and WREADY stay low for at most 16
+  cycles at a time, as the interface specification states, and the cycles past that are not
+  counted. That condition is shown in simulation only (`stalls_handshake_bound` holds each channel
+  for runs of up to 16 cycles), not derived: the stage bounds of the specification's Timing section
+  allow the write manager up to 522 cycles, and their sum is not shown to stay within 1,024. No
+  case brings the record latency near its bound (the largest is 315 cycles).
 - `make coverage` checks that each cover point is hit by some test, not by the cases that the test
   plan names for it. `err_awready_low` would pass even if its read error never met a stalled write
   address, which only its cover point shows.
