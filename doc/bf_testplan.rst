@@ -69,6 +69,9 @@ from the second cycle after a read error until the job's completion is posted.
      - Cover points on the ports and on the testbench's own copy of the job registers
    * - ``dv/checkers/pst_bf_top_checker.sv``
      - Port assertions and the lane utilization counter
+   * - ``dv/checkers/pst_bf_seq_reads_checker.sv``
+     - Lane word reads taken and answered across the top, and no completion posted while one is
+       open or waiting
    * - ``dv/model/pst_bf_model.py``
      - Reference model: push checks, bit-exact frame and completion, double-precision
        delay-and-sum, for the full or a reduced build
