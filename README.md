@@ -334,12 +334,12 @@ full size outside CI, `make pnr` lays out its units, and `make bf-mutants` runs 
 | Output words equal to the model, every case that completes | all | all | `make test` |
 | Point target envelope peak against its position, refined by a parabola on both axes | within 4.19 lines and 2.96 samples over the shallow targets of `accuracy_shallow` (z0 of 16 samples, a known issue), within 0.34 line and 0.13 sample over the deeper targets of `full_one_angle` and `accuracy_targets` | within 1 line and 1 sample | `make test` (cases `accuracy_shallow`, `full_one_angle`, `accuracy_targets`) |
 | RMS difference from the double-precision delay-and-sum | 0.048 % and 0.063 % of the frame's peak | at most 1 % | `make test` (cases `full_one_angle`, `accuracy_targets`) |
-| Worst negative slack at the slow corner, 575 MHz, full size, the top with the lanes as timing models | -232.7 ps (total -15.1 ns), in the seed unit's aperture and offset squares and the sequencer's transmit setup | 0 | `make bf-synth` |
+| Worst negative slack at the slow corner, 575 MHz, full size, the top with the lanes as timing models | -241.2 ps (total -24.9 ns), in the seed unit's line-position-by-sine products and offset squares | 0 | `make bf-synth` |
 | Worst slack of the lane alone at the slow corner, full size | +19.8 ps (total 0) | 0 or more | `make bf-synth` |
-| Worst slack by synthesis's estimate of the layout, the top and the lane | +24 ps and +99 ps | 0 or more | `make bf-synth` |
-| Worst slack of the top with the lane models in OpenSTA (pin loads, no wires) | +138.7 ps | 0 or more | `make bf-synth` |
-| Cells and area of the full-size design, 128 lanes and the rest | 5,832,386 cells, 917,473 um2 (lane 44,199 cells, 5,620 um2; the rest 174,914 cells, 198,075 um2 with the RAM macros) | | `make bf-synth` |
-| Peak memory and wall time of the full-size synthesis, three threads | 1.4 GB, 11 min 18 s (a later run, with the lane answered from synthesis's own cache, 4 min 41 s) | at most 12 GB | `make bf-synth` |
+| Worst slack by synthesis's estimate of the layout, the top and the lane | +21 ps and +99 ps | 0 or more | `make bf-synth` |
+| Worst slack of the top with the lane models in OpenSTA (pin loads, no wires) | +144.1 ps | 0 or more | `make bf-synth` |
+| Cells and area of the full-size design, 128 lanes and the rest | 5,832,682 cells, 917,486 um2 (lane 44,199 cells, 5,620 um2; the rest 175,210 cells, 198,087 um2 with the RAM macros) | | `make bf-synth` |
+| Peak memory and wall time of the full-size synthesis, two threads | 1.4 GB, 6 min 20 s with the lane answered from synthesis's own cache (an earlier run without the cache took 11 min 18 s) | at most 12 GB | `make bf-synth` |
 | Inferred memory over 4,096 bits outside the RAM wrapper | none | none | `make bf-synth` |
 | Setup and hold slack at WC and BC, every unit alone at full size | setup at least 55.6 ps (`pst_bf_wdma`), hold at least 12.1 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
 | Routed unit netlists and the reduced top's netlist proved equal to the RTL | all nine | proved | `make pnr` (`bf-pnr-equivalence`) |
@@ -350,15 +350,16 @@ full size outside CI, `make pnr` lays out its units, and `make bf-mutants` runs 
 
 The synthesis rows come from one run of `make bf-synth` on this RTL, which synthesizes the lane once
 and then the rest of the top with the 128 lanes as instances of the lane's timing model. The
-layout rows of the units whose RTL changed last (`pst_bf_csr`, `pst_bf_seq`, `pst_bf_rdma` and
-`pst_bf_wdma`: setup +195.7, +134.0, +226.7 and +55.6 ps at WC, hold at least +12.7 ps, 0 DRC, 0
-unrouted), the equivalence of their routed netlists and of the reduced top's synthesized netlist,
-and the reduced top's case and reset from X were run again on this RTL. The lane's layout (+329.2
-and +870.1 ps setup, +20.1 and +18.0 ps hold at WC and BC, 46,537 cells) was run after its element
-index became a port, and the channel buffer, seed and sum units, whose RTL has not changed since,
-were not run again. A run of `make -k -j3 bf-pnr` stopped each layout at the floorplan with a
-missing rule for the flow's own constraint file, and the same target run serially passed, so the
-layout targets are run without `-j` and `-k`. The method of `make bf-synth` was checked on the
+lane's RTL has not changed since its previous synthesis, and synthesis answered it from its own
+cache. The sequencer's layout (+122.1 and +752.8 ps setup, +22.8 and +16.8 ps hold at WC and BC,
+12,607 cells, 0 DRC, 0 unrouted), the equivalence of its routed netlist and of the reduced top's
+synthesized netlist, and the reduced top's case and reset from X were run again on this RTL. The
+layouts of `pst_bf_csr`, `pst_bf_rdma` and `pst_bf_wdma` (setup +195.7, +226.7 and +55.6 ps at WC,
+hold at least +12.7 ps) and of the lane (+329.2 and +870.1 ps setup, +20.1 and +18.0 ps hold at WC
+and BC, 46,537 cells) were run on their present RTL. The channel buffer, seed and sum units, whose
+RTL has not changed since their layout, were not run again. The flow's own make runs serially,
+because under a parallel make it stopped each layout at the floorplan for want of a rule for its
+own constraint file. The method of `make bf-synth` was checked on the
 16-element build, where a flat run fits:
 
 | 16 elements, slow corner | Flat | Lane models | Lane alone |
@@ -375,9 +376,10 @@ distribution registers (`make bf-synth-check` runs both).
 ### Release
 
 Release 1.0 of the beamformer is not made, because its timing sign-off at 575 MHz is not met:
-`make bf-synth` reports -232.7 ps at the slow corner in the rest of the top (first item below).
-The lane closes alone, every unit closes in layout at full size, and every proof, case, cover
-point and mutant passes. The known issues hold no data corruption, no hang and no missing feature.
+`make bf-synth` reports -241.2 ps at the slow corner in the rest of the top (first item below).
+The lane closes alone, every unit closes in layout at full size, and every proof, cover point and
+mutant passes, as does every case but `accuracy_shallow`, whose accuracy miss is listed below.
+The known issues hold no data corruption, no hang and no missing feature.
 
 ### Known issues
 
@@ -393,15 +395,16 @@ point and mutant passes. The known issues hold no data corruption, no hang and n
   lateral positions on and between lines, F from 1 to 2, two weight tables and element pitches of
   1 and 2 samples, which found misses for z0 up to 40 samples. The search is not part of the
   tests.
-- Timing at 575 MHz is not met in `make bf-synth`: the rest of the top has -232.7 ps worst slack and
-  -15.1 ns in total, with the lanes timed by their model. The ten worst endpoints are the seed
-  unit's aperture products (`fnum_g1` to `aperture_s25`, -232.7 to -129.2 ps), its offset squares
-  (`offset_line_s2` to `cross_s1`, -163.0 to -122.0 ps) and the sequencer's transmit setup
-  (`setup_q` to `tx_second_q`, -126.3 and -123.1 ps). The input port `apb_paddr` has -82.7 ps. The
-  RTL before the error and abort fixes of the sequencer, the registers and the read and write
-  managers read -242.2 ps (total -62.6 ns) with the window start's products worst, so the ranking
-  of these paths moves from run to run while each stays 100 to 250 ps short. OpenSTA times the
-  same netlist at +138.7 ps, because it sees pin loads only, but synthesis's timing is the figure
+- Timing at 575 MHz is not met in `make bf-synth`: the rest of the top has -241.2 ps worst slack and
+  -24.9 ns in total, with the lanes timed by their model. The ten worst endpoints are the seed
+  unit's line-position-by-sine products (`angle_g1` to `line_sin_part_g3`, eight endpoints from
+  -241.2 to -205.1 ps) and its offset squares (`offset_line_s2` to `cross_s1`, -222.0 and -211.2
+  ps). Its aperture products follow from -180.9 ps. The input port `apb_paddr` has -57.7 ps. The
+  RTL before the sequencer's last one-term change read -232.7 ps (total -15.1 ns) with the
+  aperture products worst, and an earlier RTL read -242.2 ps (total -62.6 ns) with the window
+  start's products worst. The ranking of these paths therefore moves from run to run, while each
+  stays 100 to 250 ps short. OpenSTA times the
+  same netlist at +144.1 ps, because it sees pin loads only, but synthesis's timing is the figure
   of record. Two rounds of pipelining of these paths
   (registered partial products, carry-save rows with split final adds, a precomputed read address)
   were synthesized outside this RTL: the first reached -165.0 ps (total -10.9 ns), the second
