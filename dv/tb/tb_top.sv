@@ -253,7 +253,7 @@ module tb_top;
 
   // Reset changes on the falling clock edge. The scoreboard forgets the jobs only after the memory
   // has stopped taking handshakes.
-  task automatic apply_reset(input int cycles);
+  task automatic pulse_reset(input int cycles);
     @(negedge clk);
     rst_n = 0;
     @(posedge clk);
@@ -261,6 +261,11 @@ module tb_top;
     repeat (cycles - 1) @(posedge clk);
     @(negedge clk);
     rst_n = 1;
+  endtask
+
+  // The first access after the release starts in the cycle after rst_n rises
+  task automatic apply_reset(input int cycles);
+    pulse_reset(cycles);
     if (config_h.reset_write_first) begin
       u_apb.write_after_reset(REG_TAG, 32'h0000_00A5);
       u_apb.read_expect(REG_TAG, 32'h0000_00A5, "TAG written by the first access after reset");
@@ -1132,13 +1137,7 @@ module tb_top;
     repeat (config_h.clocked_start) @(posedge clk);
     tb_info($sformatf("reset asserted after %0d clock edges from the random start state",
                       config_h.clocked_start));
-    @(negedge clk);
-    rst_n = 0;
-    @(posedge clk);
-    scoreboard.reset_applied();
-    repeat (RESET_CYCLES - 1) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1;
+    pulse_reset(RESET_CYCLES);
     $asserton;
     repeat (START_IDLE_CYCLES) @(posedge clk);
   endtask
