@@ -399,23 +399,27 @@ The known issues hold no data corruption, no hang and no missing feature.
   -24.9 ns in total, with the lanes timed by their model. The ten worst endpoints are the seed
   unit's line-position-by-sine products (`angle_g1` to `line_sin_part_g3`, eight endpoints from
   -241.2 to -205.1 ps) and its offset squares (`offset_line_s2` to `cross_s1`, -222.0 and -211.2
-  ps). Its aperture products follow from -180.9 ps. The input port `apb_paddr` has -57.7 ps. The
-  RTL before the sequencer's last one-term change read -232.7 ps (total -15.1 ns) with the
-  aperture products worst, and an earlier RTL read -242.2 ps (total -62.6 ns) with the window
-  start's products worst. The ranking of these paths therefore moves from run to run, while each
-  stays 100 to 250 ps short. OpenSTA times the
-  same netlist at +144.1 ps, because it sees pin loads only, but synthesis's timing is the figure
-  of record. Two rounds of pipelining of these paths
-  (registered partial products, carry-save rows with split final adds, a precomputed read address)
-  were synthesized outside this RTL: the first reached -165.0 ps (total -10.9 ns), the second
-  -206.4 ps (total -6.1 ns, 61 failing endpoints, all in one carry-save chain of the window start).
-  Neither closed, and the second made the push range proof undecided and removed the lines of eight
-  mutants, so neither is in this RTL. Synthesis builds each path only as fast as its own layout
-  estimate asks and then falls 100 to 250 ps behind its timing of record on wide multiplies and
-  carries, so each such stage must be short by construction. The APB read path from `apb_paddr`
-  cannot take a register without a wait state that the specification does not allow. The lane
-  closes only when synthesized for 0.95 of the period (`BF_LANE_AIM`), and its worst paths, the
-  weight unit's operand select and the walk's loop update, have +19.8 to +38.6 ps.
+  ps). Its aperture products follow from -180.9 ps. The input port `apb_paddr` has -57.7 ps. The RTL
+  before the sequencer's last one-term change read -232.7 ps (total -15.1 ns) with the aperture
+  products worst, and an earlier RTL read -242.2 ps (total -62.6 ns) with the window start's
+  products worst. The ranking of these paths therefore moves from run to run, while each stays 100
+  to 250 ps short. OpenSTA times the same netlist at +144.1 ps, because it sees pin loads only, but
+  synthesis's timing is the figure of record. Two rounds of pipelining of these paths (registered
+  partial products, carry-save rows with split final adds, a precomputed read address) were
+  synthesized outside this RTL: the first reached -165.0 ps (total -10.9 ns), the second -206.4 ps
+  (total -6.1 ns, 61 failing endpoints, all in one carry-save chain of the window start). Neither
+  closed, and the second made the push range proof undecided and removed the lines of eight mutants,
+  so neither is in this RTL. A third round, synthesized by `make bf-synth` outside this RTL, built
+  every seed stage from short adds and registered partial sums, split the sequencer's transmit adds
+  and the registers' staging writes and push check into halves, and took `apb_paddr` to +45.5 ps. It
+  reached -208.2 ps (total -11.9 ns) at best and -256.8 ps (total -7.7 ns) on its last commit, with
+  the sequencer's window-start products then worst, so it is not in this RTL either. Synthesis
+  builds each path only as fast as its own layout estimate asks and then falls 100 to 250 ps behind
+  its timing of record on wide multiplies and carries, so each such stage must be short by
+  construction. The APB read path from `apb_paddr` cannot take a register without a wait state that
+  the specification does not allow. The lane closes only when synthesized for 0.95 of the period
+  (`BF_LANE_AIM`), and its worst paths, the weight unit's operand select and the walk's loop update,
+  have +19.8 to +38.6 ps.
 - The walk is large. Its three residual forms with their own rises take about twice the adders of
   the compare form, and the lane grew from 23,300 to about 46,000 cells. No area budget has been set
   against it.
