@@ -394,7 +394,9 @@ The known issues hold no data corruption, no hang and no missing feature.
   as the worst points of a search of the model over z0 from 16 to 128 samples, target depths,
   lateral positions on and between lines, F from 1 to 2, two weight tables and element pitches of
   1 and 2 samples, which found misses for z0 up to 40 samples. The search is not part of the
-  tests.
+  tests. A listed case is reported as known whatever makes it fail, so while `accuracy_shallow` is
+  listed a wrong output word in it would not fail the run. On this RTL its words all equal the
+  model's.
 - Timing at 575 MHz is not met in `make bf-synth`: the rest of the top has -241.2 ps worst slack and
   -24.9 ns in total, with the lanes timed by their model. The ten worst endpoints are the seed
   unit's line-position-by-sine products (`angle_g1` to `line_sin_part_g3`, eight endpoints from
