@@ -86,31 +86,27 @@ more than once. `make mutants-draw` adds rows and keeps half of the table in con
 
 Clean clones of main ran `bash .ci/run` with an empty home and `CI=true` on this eight-core
 machine. The two-core run was held to two cores by `taskset -c 0,1` (so `nproc` gave 2), on the
-commit before the last RTL changes (the beamformer's error and abort fixes, the tracker's last
-timing changes) and one reduced case, while other work ran on the other six cores. It passed in 60
-minutes (3,610 s for all targets), with 7,144 s of CPU time. The eight-core run, on this commit,
-passed in 21 minutes (1,236 s for all targets), with 8,853 s of CPU time, the reduced top's
-equivalence check running beside it for its first minute. The aims are 30 minutes on eight cores
-and 90 minutes on two. An earlier two-core run stopped making progress after 64 minutes, when the
-two mutant tables each held one of make's two job slots and each waited for a token that the other
-held. A mutant run now waits for its own slot and a job server token at once.
+commit before the last testbench and README changes, while other work ran on the other six cores.
+It passed in 60 minutes (3,614 s for all targets), with 7,203 s of CPU time. The eight-core run, on
+this commit, passed in 18 minutes (1,050 s for all targets), with 7,566 s of CPU time. The aims are
+30 minutes on eight cores and 90 minutes on two. A mutant run waits for its own job slot and a job
+server token at once, so the two mutant tables never hold make's two slots while each waits for a
+token that the other holds.
 
 | Target | Done after, two cores | Done after, eight cores | Measured by |
 |---|---|---|---|
-| `make mutants` | 3,104 s | 898 s | `.ci/run` |
-| `make bf-mutants` | 3,103 s | 896 s | `.ci/run` |
-| `make formal` | 3,229 s | 898 s | `.ci/run` |
-| `make lint` | 3,105 s | 902 s | `.ci/run` |
-| `make elab` | 3,105 s | 897 s | `.ci/run` |
-| `make test` | 3,608 s | 1,232 s | `.ci/run` |
-| `make coverage` | 3,610 s | 1,235 s | `.ci/run` |
+| `make mutants` | 2,912 s | 759 s | `.ci/run` |
+| `make bf-mutants` | 2,911 s | 757 s | `.ci/run` |
+| `make formal` | 3,056 s | 757 s | `.ci/run` |
+| `make lint` | 2,912 s | 790 s | `.ci/run` |
+| `make elab` | 2,913 s | 757 s | `.ci/run` |
+| `make test` | 3,611 s | 1,047 s | `.ci/run` |
+| `make coverage` | 3,614 s | 1,050 s | `.ci/run` |
 
 Under one job server a target's done time says when its last job ended, not how long its own jobs
 took, because the jobs of every target share the slots. The longest single jobs of the two-core run
-were the beamformer's `throughput` (811 s), the tracker's `throughput_full` (480 s),
-`full_eight_angles` (319 s) and the builds of the tracker's model for run time (353 s) and of its
-top with coverage (347 s). On eight cores the beamformer's `throughput` case (982 s) was the
-longest job, and every target but test and coverage was done after 902 s.
+were the beamformer's `throughput` (704 s), the tracker's `throughput_full` (446 s) and
+`full_eight_angles` (294 s).
 
 The CPU times below were measured with `/usr/bin/time` on the same shared eight-core machine,
 whose load stood between 5 and 20, so they are upper bounds.
@@ -344,7 +340,7 @@ full size outside CI, `make pnr` lays out its units, and `make bf-mutants` runs 
 | Setup and hold slack at WC and BC, every unit alone at full size | setup at least 55.6 ps (`pst_bf_wdma`), hold at least 12.1 ps, 0 DRC, 0 unrouted | 0 or more, 0, 0 | `make pnr` |
 | Routed unit netlists and the reduced top's netlist proved equal to the RTL | all nine | proved | `make pnr` (`bf-pnr-equivalence`) |
 | Bit-exact case and reset from X on the reduced top's netlist | pass | pass | `make pnr` (`bf-pnr-gate`) |
-| RTL line and branch coverage on the 16-element build | lines 2,189 of 2,226 (98.3 %), branches 2,108 of 2,148 (98.1 %), 38 cover points all hit | at least 90 % | `make coverage` |
+| RTL line and branch coverage on the 16-element build | lines 2,190 of 2,226 (98.4 %), branches 2,116 of 2,148 (98.5 %), 38 cover points all hit | at least 90 % | `make coverage` |
 | Mutants, 30 drawn lines across the units | 27 killed, 1 proved equivalent by eqy (b01), 2 waived (b02, b19) | every one killed or proved equivalent, at most 2 waived | `make bf-mutants` |
 | Proofs at the small size | write order and once per segment over two groups and two bands with aborts and errors, completion queue never written full and nothing lost, read bursts paired and at most 16 outstanding with no address after an error, compound sums and read after write in the accumulator, walk equal to the rounded root (full width), push range check, half ownership with the token cadence and refill time, no lane word read in flight when a completion is posted, the lane's token-to-product latency, the sum unit's product-to-write latency and the seed unit's delivery window | pass | `make formal` |
 
