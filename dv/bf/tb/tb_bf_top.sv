@@ -635,11 +635,8 @@ module tb_bf_top
 
   // Handshake counts from here on, for wait_handshakes
   function automatic void count_from();
-    handshake_base["ar"] = ar_handshakes;
-    handshake_base["r"] = r_handshakes;
-    handshake_base["aw"] = aw_handshakes;
-    handshake_base["w"] = w_handshakes;
-    handshake_base["b"] = b_handshakes;
+    string channels[5] = '{"ar", "r", "aw", "w", "b"};
+    foreach (channels[i]) handshake_base[channels[i]] = channel_handshakes(channels[i]);
   endfunction
 
   // Wait for the count-th handshake of a channel since count_from and keep its cycle for the
